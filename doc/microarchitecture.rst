@@ -1,0 +1,261 @@
+Microarchitecture
+=================
+
+This guide describes how ``dfc_core`` is split into units, the ports between
+them and the cycle on which each unit touches its tables. It is written for
+you if you change a unit. The behaviour seen at the block's own ports is
+specified in :doc:`interface`. Widths, field offsets and codes named here
+are defined once in ``rtl/include/dfc_defs.vh``.
+
+Pipeline
+--------
+
+``dfc_top`` holds the receive instance (four stages, 1,024 wildcard rules,
+1,024 buckets per exact table) and the transmit instance (one stage, 512
+rules, 512 buckets). Both are ``dfc_core``. A header travels through the
+units below with one header or one update slot per cycle. No unit stalls.
+
+=============  ==================================  ================
+Unit           Job                                 Latency (cycles)
+=============  ==================================  ================
+dfc_ingress    capture, header queues, slot issue  1
+dfc_parser     header vector                       12
+dfc_compress   class codes                         3
+dfc_stage      keybuild, exact, wcam, resolve      9 per stage
+post section   RSS, meters, counter issue          7
+dfc_result     result record                       1
+=============  ==================================  ================
+
+L is 24 + 9 x stages, so 60 for receive and 33 for transmit. Cycle 0 is the
+acceptance cycle, in which the ingress picks the header from its queue. The
+ingress output register holds it in cycle 1, the parser output in cycle 13,
+the compress output in cycle 16, stage *s* output in cycle 25 + 9 *s*, and
+``m_res`` in cycle L.
+
+Every pipeline register carries ``valid`` (a header is present) and ``upd``
+(the update slot is passing). The two are never set together. The ingress
+sets ``upd`` when the slot position of the acceptance cycle is 15 or 31. A
+unit that owns a table takes the update engine's request in the cycle the
+``upd`` marker sits at its input, and performs the access when the marker
+reaches its RAM. No header occupies that pipeline position, so lookups and
+updates never contend for a port.
+
+Header state between units
+--------------------------
+
+``meta`` (``DFC_META_W`` bits) travels with every header. The ingress fills
+port, epoch, sequence number, timestamp, frame error, ended-in-window and the
+captured byte count. The parser fills the length and ``len_est``.
+
+``hv`` is the 160-byte header vector (``DFC_HV_W`` bits, byte *i* at
+``hv[8*i +: 8]``, fields in network byte order). It has an outer layer block
+at byte 0 and an inner layer block at byte 72, each laid out by the
+``DFC_L_*`` offsets, followed by the tunnel type, tunnel ID, parse flags and
+frame length. An IPv4 address fills the last four bytes of its 16-byte field.
+Fields of a header that is absent, or that the parse error rule clears, are 0.
+Without a tunnel, the outer block holds the only headers and the inner block
+is 0.
+
+``cls`` is the 16-byte class-code vector (``DFC_CLS_*``), one table or range
+field per byte, zero-extended. The IPv4 and IPv6 address tables and the port
+range comparators look at the innermost header (the inner block when a tunnel
+was parsed, else the outer one). The EtherType, protocol and DSCP tables come
+in outer and inner pairs. The tunnel tables look at the tunnel ID and at the
+outer destination address of a tunnelled frame.
+
+``ls`` (``DFC_LS_W`` bits) is the lookup state merged by the stages: active,
+target stage and group, fate and queue, mark, meter, edit index, and one
+counter slot per bank. The core builds it at the compress output with active
+set unless the frame error flag is set, target stage 0 and the port's start
+group.
+
+The exact key space is ``hv`` followed by ``cls`` (176 bytes). The wildcard
+nibble selectors index the 32-byte short field vector (``DFC_SFV_*``): the
+class codes, then the innermost L4 ports, TCP flags, ICMP type and code, L4
+type and L3 info, the parse flags, the tunnel type, and the outer destination
+port, L4 type and L3 info.
+
+Unit ports
+----------
+
+Clock ``clk`` and synchronous active-high ``rst`` go to every unit. Buses are
+named after the ``DFC_`` width macros.
+
+dfc_ingress
+~~~~~~~~~~~
+
+=====================================  ===  ================================================
+Port                                   Dir  Use
+=====================================  ===  ================================================
+por                                    in   power-on reset of the frame trackers
+time_ns[63:0]                          in   time bus
+s_port0_* , s_port1_*                  in   taps (tvalid, tdata, tkeep, tlast, tuser)
+commit_valid, commit_time[63:0]        in   arm a commit (pulse)
+commit_switch                          out  new epoch became active (pulse)
+active_epoch                           out  epoch given to headers outside an armed commit
+hdr_valid, hdr_upd                     out  issue register
+hdr_data[1023:0]                       out  captured bytes, first byte on the wire at [7:0]
+hdr_meta[DFC_META_W-1:0]               out  header metadata
+ev_started[1:0] ... ev_frame_err[1:0]  out  statistic pulses per port
+=====================================  ===  ================================================
+
+The slot position counter is 0 in the first cycle after ``rst`` falls. The
+frame trackers are cleared by ``por`` only and follow the taps through
+``rst``.
+
+dfc_parser
+~~~~~~~~~~
+
+Inputs ``in_valid``, ``in_upd``, ``in_data[1023:0]``, ``in_meta``, and the
+tunnel ports ``vxlan_port``, ``geneve_port``, ``gtpu_port`` from the
+registers. Outputs ``out_valid``, ``out_upd``, ``out_hv``, ``out_meta``
+twelve cycles later. It owns no table.
+
+dfc_compress
+~~~~~~~~~~~~
+
+Inputs ``in_valid``, ``in_upd``, ``in_hv``, ``in_meta``. Outputs
+``out_valid``, ``out_upd``, ``out_hv``, ``out_cls``, ``out_meta`` three cycles
+later. It has an update port (target ``DFC_TGT_COMPRESS``, stage ignored) and
+a visibility query port.
+
+dfc_stage and its units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dfc_stage`` (parameters ``STAGE``, ``NUM_STAGES``, ``WC_RULES``,
+``EX_BUCKETS``) takes ``in_valid``, ``in_upd``, ``in_meta``, ``in_hv``,
+``in_cls``, ``in_ls`` and gives the same set nine cycles later, with ``ls``
+merged. A header looks up in this stage when it is valid, ``ls`` is active and
+``ls`` names this stage. Otherwise the stage passes it through unchanged.
+
+====================  =====================================  ============================
+Unit                  In (stage cycle)                       Out (stage cycle)
+====================  =====================================  ============================
+dfc_keybuild          lookup, upd, epoch, group, hv, cls (0) ex_key, ex_en, wc_key (2)
+dfc_exact             lookup and ex_en, upd, epoch, key (2)  ex_hit, ex_action (7)
+dfc_wcam              lookup, upd, epoch, wc_key (2)         wc_hit, wc_index (5)
+dfc_resolve           lookup, upd, epoch, group, wc, ls (5)  ls merged (9)
+                      ex_hit, ex_action (7)
+====================  =====================================  ============================
+
+``wc_index`` is the physical rule index (physical segment times 64 plus the
+rule within it). ``dfc_wcam`` searches logical segment positions 0 to
+``WC_RULES``/64 - 1, each mapped to a physical segment through the header
+epoch's copy of the segment map. The spare positions at the end of the map
+are not searched.
+
+dfc_update
+~~~~~~~~~~
+
+Owns ``s_cmd``, ``m_cpl``, the commit handshake with the ingress
+(``commit_valid``, ``commit_time``, ``commit_switch``, ``active_epoch``), the
+view copy (``view_copy`` pulse with ``view_copy_epoch``, the new active epoch),
+the update bus master, the visibility query master and the statistic pulses
+``ev_cmd_done``, ``ev_cmd_err[6:0]`` (one bit per error status 1 to 7),
+``ev_commit``, ``ev_ex_refused`` and the level ``stash_used[6:0]``.
+
+dfc_regs
+~~~~~~~~
+
+Owns ``s_axil``, gives ``vxlan_port``, ``geneve_port``, ``gtpu_port``,
+``start_group0``, ``start_group1``, ``default_queue0``, ``default_queue1``,
+``dscp_color[127:0]`` and ``irq``, and counts ``stat_evt[DFC_EV_W-1:0]``
+with ``stash_used``.
+
+dfc_result
+~~~~~~~~~~
+
+Takes the post section's ``valid``, ``meta``, ``ls``, parse flags, RSS hash
+and meter color with the default queues, and registers ``m_res``.
+
+Update bus
+----------
+
+``dfc_update`` drives one request bus that reaches every table unit. A
+transfer happens when ``upd_valid`` and ``upd_ready`` are both high. The
+engine never makes ``upd_valid`` depend on ``upd_ready``, and holds the
+request until the transfer.
+
+===================  ===  =========================================================
+Signal               Dir  Use
+===================  ===  =========================================================
+upd_valid            m    request present
+upd_target[2:0]      m    ``DFC_TGT_*``
+upd_stage[1:0]       m    stage for per-stage units
+upd_op[3:0]          m    ``DFC_UOP_*`` of the target
+upd_addr[15:0]       m    place, by op
+upd_vis_we[1:0]      m    per epoch: write that epoch's visibility bit, or choose
+                          the copy written for two-copy tables
+upd_vis_val[1:0]     m    per epoch: the visibility value written
+upd_mask[63:0]       m    per-rule or per-bank enables, by op
+upd_data[1535:0]     m    contents, by op
+upd_ready            s    the addressed unit has the update marker at its input
+upd_rsp_valid        s    one-cycle pulse with the read data of a read op
+upd_rsp_data[2047:0] s    read data
+===================  ===  =========================================================
+
+Each unit drives ``upd_ready`` high only when the request targets it (and its
+stage) and the ``upd`` marker is at its input. ``dfc_core`` ORs the readies
+and the responses, which are 0 from units not addressed. A response comes
+when the marker leaves the unit. Write ops have no response. A write and the
+visibility change of the same op take effect together, between the header
+ahead of the update slot and the header behind it.
+
+===========  ==============  ==========================  =========================================
+Target       Op              upd_addr                    upd_data and upd_mask
+===========  ==============  ==========================  =========================================
+compress     LPM_WRITE       table [8:5], entry [4:0]    value [127:0], prefix length [135:128],
+                                                         class [143:136]; visibility applied too
+compress     LPM_VIS         table [8:5], entry [4:0]    visibility only
+compress     RNG_WRITE       field [4], entry [3:0]      low [15:0], high [31:16], class [39:32]
+compress     RNG_VIS         field [4], entry [3:0]      visibility only
+keybuild     PROF_WRITE      group [3:0]                 profile [762:0]; copies chosen by vis_we
+wcam         WC_ROW          segment [8:4], row [3:0]    stride *k* row bits at [64k +: 64];
+                                                         mask = rules written
+wcam         WC_VIS          segment [8:4]               mask = rules; visibility applied
+wcam         WC_SEGSWAP      positions [4:0] and [9:5]   swaps two map entries in the copies
+                                                         chosen by vis_we
+exact        EX_SEARCH       none                        key [319:0]; response as ``DFC_EXR_*``;
+                                                         both bucket words are latched
+exact        EX_READ         table [15], bucket [9:0]    response: bucket word [1727:0], way
+                                                         visibility [1735:1728]; word latched
+exact        EX_WRITE        table [15], way [14:13],    entry [431:0] merged into the latched
+                             bucket [9:0]                word of that table, written whole;
+                                                         visibility of the way applied
+exact        EX_VIS          as EX_WRITE                 visibility only
+exact        EX_STASH_WR     entry [3:0]                 entry [431:0]; visibility applied
+exact        EX_STASH_VIS    entry [3:0]                 visibility only
+resolve      ACT_WRITE       rule index [10:0], a        four actions at [96b +: 96] for rules
+                             multiple of 4               index + b; mask [3:0] = banks written
+resolve      DEF_WRITE       group [3:0]                 action [95:0]; copies chosen by vis_we
+===========  ==============  ==========================  =========================================
+
+An EX_WRITE must follow an EX_SEARCH or EX_READ that latched the same bucket,
+with no other exact op on that table in between. The unit checks this with an
+assertion. The exact search response sets ``HIT`` for every way (ways 0 to 3
+of table 0, 4 to 7 of table 1) whose stored key equals the search key,
+whatever its visibility, ``HIT_VIS`` with both visibility bits of each way,
+``FREE`` for ways invisible in both epochs, the two bucket indices, and the
+same for the stash.
+
+The visibility query port gives the engine the visibility bits of compress
+tables and wcam segments without an update slot. ``vq_target``, ``vq_stage``
+and ``vq_addr`` are registered into ``vq_vis[127:0]`` on the next cycle. For
+compress, ``vq_addr`` [4] selects LPM (0) or range (1), and [3:0] the table
+or field, giving entry *e*'s bits at ``[2e +: 2]``. For wcam, ``vq_addr`` is
+the physical segment, and rule *r*'s bits are at ``[2r +: 2]``.
+
+``view_copy`` pulses once per commit, when every header of the old epoch has
+left. In that cycle every table copies the view of ``view_copy_epoch`` into
+the other epoch's view: visibility bits, and both copies of profiles, group
+defaults and segment maps.
+
+RAM wrappers
+------------
+
+``dfc_ram_sp`` (single port, ``DEPTH``, ``WIDTH``) and ``dfc_ram_1r1w`` read
+with a latency of one cycle. Up to 4,096 bits they are flops. Above that they
+tile the ASAP7 ``fakeram7_256x256``, ``fakeram7_256x32`` and
+``fakeregfile_128x64`` macros. A write and a read of the same address in the
+same cycle of a 1R1W wrapper is an assertion failure, so users forward in
+flight data themselves.
