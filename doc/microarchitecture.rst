@@ -152,15 +152,17 @@ Owns ``s_cmd``, ``m_cpl``, the commit handshake with the ingress
 view copy (``view_copy`` pulse with ``view_copy_epoch``, the new active epoch),
 the update bus master, the visibility query master and the statistic pulses
 ``ev_cmd_done``, ``ev_cmd_err[6:0]`` (one bit per error status 1 to 7),
-``ev_commit``, ``ev_ex_refused`` and the level ``stash_used[6:0]``.
+``ev_commit`` and ``ev_ex_refused``.
 
 dfc_regs
 ~~~~~~~~
 
 Owns ``s_axil``, gives ``vxlan_port``, ``geneve_port``, ``gtpu_port``,
 ``start_group0``, ``start_group1``, ``default_queue0``, ``default_queue1``,
-``dscp_color[127:0]`` and ``irq``, and counts ``stat_evt[DFC_EV_W-1:0]``
-with ``stash_used``.
+``dscp_color[127:0]`` and ``irq``, and counts ``stat_evt[DFC_EV_W-1:0]``.
+It also shows ``stash_used[6:0]``, the sum of the ``stash_count[4:0]`` outputs
+of the exact tables (stash entries visible in either epoch), and its
+high-water mark.
 
 dfc_result
 ~~~~~~~~~~
@@ -225,6 +227,8 @@ exact        EX_WRITE        table [15], way [14:13],    entry [431:0] merged in
 exact        EX_VIS          as EX_WRITE                 visibility only
 exact        EX_STASH_WR     entry [3:0]                 entry [431:0]; visibility applied
 exact        EX_STASH_VIS    entry [3:0]                 visibility only
+exact        EX_STASH_RD     entry [3:0]                 response: entry [431:0], visibility
+                                                         [433:432]
 resolve      ACT_WRITE       rule index [10:0], a        four actions at [96b +: 96] for rules
                              multiple of 4               index + b; mask [3:0] = banks written
 resolve      DEF_WRITE       group [3:0]                 action [95:0]; copies chosen by vis_we

@@ -366,6 +366,7 @@
 `define DFC_UOP_EX_STASH_WR 4'd3
 `define DFC_UOP_EX_STASH_VIS 4'd4
 `define DFC_UOP_EX_READ     4'd5
+`define DFC_UOP_EX_STASH_RD 4'd6
 // Update ops: resolve
 `define DFC_UOP_ACT_WRITE   4'd0
 `define DFC_UOP_DEF_WRITE   4'd1
