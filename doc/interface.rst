@@ -1,0 +1,589 @@
+Interface specification
+=======================
+
+Daphnite-FC classifies the frames of two 100GbE ports in each direction
+against DPDK generic-flow rules and gives one 128-bit result record per frame
+header. ``dfc_top`` holds two instances of one direction core. The receive
+instance has four chained lookup stages, each with 1,024 wildcard rules and
+two exact tables of 1,024 buckets by four ways. The transmit instance has one
+stage with 512 wildcard rules and two exact tables of 512 buckets. Each
+instance has its own taps, command ring, completion port, result port,
+register port and interrupt. Everything runs on one clock, ``clk``, at
+320 MHz.
+
+Field offsets, codes and widths named here in capitals are defined in
+``rtl/include/dfc_defs.vh`` and, for software, in ``sw/dfc_regs.h``.
+
+Build parameters
+----------------
+
+==========================  ========  =========
+Parameter                   Receive   Transmit
+==========================  ========  =========
+Stages                      4         1
+Wildcard rules per stage    1,024     512
+Segments (64 rules each)    16 + 2    8 + 2
+Exact buckets per table     1,024     512
+Exact places per stage      8,192     4,096
+Stash entries per stage     16        16
+L (cycles)                  60        33
+==========================  ========  =========
+
+Ports
+-----
+
+The prefix ``d`` stands for ``rx`` or ``tx``. Every input is sampled on the
+rising edge of ``clk``.
+
+=============================  ===  =====  ==============================================
+Port                           Dir  Width  Use
+=============================  ===  =====  ==============================================
+clk                            in   1      clock
+por                            in   1      power-on reset of the tap frame trackers
+rx_rst, tx_rst                 in   1      synchronous reset of one instance
+time_ns                        in   64     PTP time in nanoseconds, synchronous to clk
+s_d_port0_tvalid               in   1      tap of port 0, no tready
+s_d_port0_tdata                in   512    frame bytes, first byte on the wire at [7:0]
+s_d_port0_tkeep                in   64     byte enables, contiguous from bit 0
+s_d_port0_tlast                in   1      last beat of the frame
+s_d_port0_tuser                in   1      frame error
+s_d_port1_*                    in          tap of port 1, as port 0
+s_d_cmd_tvalid, _tready        in   1      command ring handshake (tready is out)
+s_d_cmd_tdata                  in   256    command beat
+s_d_cmd_tlast                  in   1      last beat of a command
+m_d_cpl_tvalid, _tready        out  1      completion handshake (tready is in)
+m_d_cpl_tdata                  out  256    completion record
+m_d_res_tvalid                 out  1      result valid, no ready
+m_d_res_tdata                  out  128    result record
+s_d_axil_*                     in          AXI4-Lite slave, 12-bit address, 32-bit data
+d_irq                          out  1      level interrupt
+=============================  ===  =====  ==============================================
+
+The AXI4-Lite port has the AW, W, B, AR and R channels without the protection
+signals. Every response is OKAY.
+
+Taps
+----
+
+A tap carries whole frames with no back-pressure. A frame starts with the
+first beat whose ``tvalid`` is high after the previous frame's ``tlast``, and
+ends with ``tlast``. The first two beats of a frame are expected on
+consecutive cycles. A gap between them delays the header by the gap.
+
+The block captures the first 128 bytes of each frame (two beats). The header
+is complete in the cycle of its second beat, or of a ``tlast`` on the first
+beat. The timestamp is ``time_ns`` in the cycle of the first beat. The error
+flag is the OR of ``tuser`` over the captured beats. Bytes whose ``tkeep`` bit
+is 0 and bytes past the end of the frame read as 0.
+
+Each port has a header queue four deep. A header completed in cycle *c*
+enters its queue in cycle *c* + 1, unless four headers of that port are
+waiting in cycle *c* + 1. Such a header is refused. It gets no result, it is
+counted in the port's overflow statistic, and it sets the port's overflow
+interrupt status bit.
+
+The lookup pipeline runs a fixed 32-cycle slot frame. The slot position is 0
+in the first cycle after the instance's reset falls and increments every cycle,
+modulo 32. Positions 15 and 31 are update slots. A position *p* below 15
+belongs to port *p* mod 2, and a position above 15 to port 1 - (*p* mod 2),
+so each port has 15 slots per frame and never waits more than two cycles.
+A waiting header is accepted in the first cycle *t* at or after *c* + 1 whose
+position belongs to its port, oldest first. Its result appears on ``m_res``
+in cycle *t* + L exactly. Frame start to result is therefore at most L + 4
+cycles when the first two beats are consecutive.
+
+Every frame started outside reset takes the port's 16-bit sequence number,
+which then increments, whether or not its header is accepted. The first frame
+after reset has sequence number 0, so the datapath can see gaps.
+
+The length of a frame is the captured byte count when the frame ends inside
+the 128-byte window. Otherwise it is the outer IPv4 total length, or the outer
+IPv6 payload length plus 40, plus the L2 header length (14 bytes plus 4 per
+VLAN tag). A longer frame without an outer IP header is given 128 bytes and
+the result flag ``len_est``.
+
+A frame whose error flag is set gets a result with fate drop and the flag
+``frame_err``. It is looked up in no stage and updates no counter or meter.
+An error flagged after the captured beats is the datapath's to act on.
+
+Results
+-------
+
+One result record per accepted header, in acceptance order, exactly L cycles
+after acceptance, with ``m_d_res_tvalid`` high for one cycle. Reserved bits are
+0.
+
+=========  =========  ===============================================================
+Bits       Field      Meaning
+=========  =========  ===============================================================
+31:0       rss_hash   Toeplitz hash of the selected tuple, 0 unless fate is RSS
+63:32      mark       mark of the merged action, 0 unless mark valid
+79:64      seq        the frame's sequence number on its port
+91:80      queue      queue (pass, queue, or RSS indirection), 0 for drop
+93:92      fate       0 pass to the port's default queue, 1 drop, 2 queue, 3 RSS
+95:94      color      meter color: 0 none, 1 green, 2 yellow, 3 red
+107:96     edit       edit index of the merged action
+108        edit_v     edit index valid
+109        mark_v     mark valid
+110        rss_v      RSS hash valid
+111        port       0 or 1
+112        frame_err  error flag set in the captured beats
+113        parse_err  a header past the window or malformed
+114        len_est    the length was estimated as 128 bytes
+115        tunnel     a tunnel header was recognised
+120        epoch      the epoch the header was classified in
+=========  =========  ===============================================================
+
+Parsing
+-------
+
+The parser recognises outer Ethernet with up to two VLAN tags (TPID 0x8100 or
+0x88A8, in either order), IPv4 with options, and IPv6 with up to two extension
+headers (hop-by-hop, routing, destination options, fragment). It extracts
+TCP ports and flags, UDP and SCTP ports, and ICMP and ICMPv6 type and code.
+Non-first fragments have no L4 fields. A third IPv6 extension header stops the
+parse with L4 type "other" and the header's type as the protocol.
+
+Tunnels are recognised on UDP destination ports set in registers (VXLAN 4789,
+GENEVE 6081 and GTP-U 2152 after reset) and on IP protocol 47 (GRE). VXLAN
+carries an inner Ethernet frame and a 24-bit VNI. GENEVE options are skipped
+by the option length, and the protocol type selects an inner Ethernet, IPv4 or
+IPv6 header. GRE's key is the tunnel ID when the K bit is set (after the
+checksum field when the C bit is set), and the protocol type selects the inner
+header as for GENEVE. A GTP-U G-PDU (message type 0xFF) gives its TEID. Its
+optional fields are present when any of E, S or PN is set, up to two
+extension headers are skipped, and the inner header is IPv4 or IPv6 by its
+version nibble. The inner L2, L3 and L4 headers are parsed as the outer ones.
+Tunnels are not recognised inside a tunnel.
+
+A header that does not fit in the captured bytes, and a malformed header
+(IPv4 IHL under 5, or an IP version that does not match the EtherType or the
+GTP-U inner header), set ``parse_err``. That header's fields and every field
+that depends on it read as 0, and the fields of earlier headers stay. The
+parse error is counted per port.
+
+The header vector and its field offsets are given in
+:doc:`microarchitecture`. Rules select from it by the group profiles below.
+
+Classification
+--------------
+
+Each stage holds 16 groups. A header starts in stage 0 in its port's start
+group (register ``PORTn_CFG``). In a stage, the group's profile builds a
+320-bit exact key and a 96-bit wildcard key, both with the group ID in their
+top four bits. An exact hit beats a wildcard hit. Among wildcard hits, the
+rule at the lowest searched segment position wins, and within a segment the
+lowest rule. A miss takes the group's default action, which is all zero after
+reset.
+
+The action is 96 bits and is the same in exact entries, wildcard rules and
+defaults:
+
+=======  ============  ====================================================
+Bits     Field         Meaning
+=======  ============  ====================================================
+1:0      fate          0 none, 1 drop, 2 queue, 3 RSS
+13:2     queue         queue, or the RSS context in bits 7:2 for fate RSS
+14       mark_v        mark valid
+46:15    mark          mark
+47       jump_v        jump valid
+49:48    jump_stage    target stage
+53:50    jump_group    target group
+54       cnt_v         counter valid
+68:55    cnt           counter index, bank in bits 68:67
+69       mtr_v         meter valid
+79:70    mtr           meter index
+80       edit_v        edit index valid
+92:81    edit          edit index
+95:93    reserved      ignored
+=======  ============  ====================================================
+
+The stages merge their actions into one result. A later fate other than none
+replaces the fate and queue. A later valid mark, meter or edit index replaces
+the earlier one. Each valid counter index is kept, one per bank. A drop ends
+the lookups. Otherwise a jump sends the header to the named group in the
+named later stage, and the stages in between do nothing. An action without a
+jump ends the lookups. If no stage sets a fate, the fate is pass, to the
+port's default queue. Only the meter of the last action that names one is
+applied.
+
+Exact key
+~~~~~~~~~
+
+Key byte *j* (0 to 38) is the key-space byte named by the profile's selector
+*j*, ANDed with the profile's mask byte *j*. The key space is the 160-byte
+header vector followed by the 16 class-code bytes. A selector of 176 or more
+is refused by the command decoder. Key byte 39 holds the group ID in its top
+four bits. Table 0 is indexed by CRC-32 of the key and table 1 by CRC-32C, both
+as zlib computes them, over key bytes 39 down to 0. The bucket is the low 10
+bits (receive) or 9 bits (transmit) of the CRC.
+
+Wildcard key
+~~~~~~~~~~~~
+
+Key nibble *k* (0 to 22) is the nibble of the short field vector named by the
+profile's nibble selector *k*, and nibble 23 is the group ID. Rule *r* matches
+when, for every stride *k*, the key nibble *x* satisfies
+``((x ^ value[4k+3:4k]) & mask[4k+3:4k]) == 0``. A mask bit of 1 means that
+the bit is compared.
+
+Class codes
+~~~~~~~~~~~
+
+Twelve longest-prefix tables of 32 entries translate raw fields to class
+codes, and two fields of 16 range comparators translate L4 ports:
+
+=====  ==========================  ======  =====  ===========================
+Table  Field                       Width   Class  Condition
+=====  ==========================  ======  =====  ===========================
+0      outer EtherType             16      4
+1      outer IP protocol           8       4
+2      outer DSCP                  6       3
+3      inner EtherType             16      4
+4      inner IP protocol           8       4
+5      inner DSCP                  6       3
+6      IPv4 source                 32      8      innermost L3 is IPv4
+7      IPv4 destination            32      8      innermost L3 is IPv4
+8      IPv6 source                 128     8      innermost L3 is IPv6
+9      IPv6 destination            128     8      innermost L3 is IPv6
+10     tunnel ID                   32      6      a tunnel was recognised
+11     outer destination address   128     6      a tunnel was recognised
+R0     innermost source port       16      5
+R1     innermost destination port  16      5
+=====  ==========================  ======  =====  ===========================
+
+An entry matches when it is visible in the header's epoch and the top
+*prefix length* bits of the field equal those of its value. The longest match
+wins, then the lowest entry. A range entry matches when it is visible and
+low <= field <= high, and the lowest entry wins. A miss, or a condition that
+does not hold, gives class 0. An IPv4 address in the 128-bit outer destination
+field occupies the low 32 bits.
+
+Commands
+--------
+
+The host writes commands to ``s_cmd`` as one or more 256-bit beats ending with
+``tlast``. Beat 0 starts with a 64-bit header:
+
+=====  ========  ====================================================
+Bits   Field     Meaning
+=====  ========  ====================================================
+7:0    opcode    the command
+15:8   beats     beats in the whole command
+31:16  tag       returned in the completion
+33:32  stage     the stage, for per-stage commands
+63:34  reserved  ignored
+=====  ========  ====================================================
+
+Every command gets exactly one completion on ``m_cpl``, in command order:
+
+=======  ======  =====================================================
+Bits     Field   Meaning
+=======  ======  =====================================================
+7:0      opcode  the command's opcode
+15:8     status  0 OK, or an error code below
+31:16    tag     the command's tag
+63:32    info    by command
+191:64   data    by command
+255:192  zero
+=======  ======  =====================================================
+
+======  ===========  ==============================================================
+Status  Name         Cause
+======  ===========  ==============================================================
+1       BAD_OPCODE   unknown opcode
+2       BAD_BEATS    the beat count differs from the command's, or tlast is not on
+                     exactly that beat
+3       BAD_ARG      an argument out of range
+4       VISIBLE      a write into a place visible in either epoch
+5       EXISTS       an insert of a key visible in the shadow epoch
+6       MISSING      a delete of something not visible in the shadow epoch
+7       STASH_FULL   an insert with both buckets and the stash full
+======  ===========  ==============================================================
+
+The checks run in that order, and the first failure is reported. The block
+always reads a command to its ``tlast``. A command with an error changes no
+table. A stage argument at or above the instance's stage count is BAD_ARG for
+every per-stage command.
+
+An action in a command is BAD_ARG when its jump names a stage at or below the
+command's stage or at or above the stage count, when its fate is RSS and its
+context is 64 or more (queue bits 11:6 set), or, in the receive instance only,
+when its counter bank differs from the command's stage.
+
+=======  ===========  =====  ==========================================================
+Opcode   Name         Beats  Arguments (beat 0 unless said)
+=======  ===========  =====  ==========================================================
+0x01     NOP          1      none
+0x10     PROFILE      4      group [67:64]; beats 1 to 3 hold the profile bits [767:0]
+0x11     DEFAULT      1      group [67:64], action [191:96]
+0x20     LPM_WRITE    1      table [67:64], entry [76:72], prefix length [87:80],
+                             class [95:88], value [223:96] right-aligned
+0x21     LPM_DELETE   1      table [67:64], entry [76:72]
+0x22     RNG_WRITE    1      field [64], entry [75:72], class [87:80], low [111:96],
+                             high [127:112]
+0x23     RNG_DELETE   1      field [64], entry [75:72]
+0x30     WC_BURST     1+2N   segment [68:64], first rule [77:72], N [86:80]; beat
+                             2i+1 holds rule i's value [95:0] and mask [191:96], beat
+                             2i+2 its action [95:0]
+0x31     WC_DELETE    1      segment [68:64], rule mask [191:128]
+0x32     WC_SEGSWAP   1      position a [68:64], position b [76:72]
+0x40     EX_INSERT    2      key [191:0] at [255:64]; beat 1 holds key [319:192] at
+                             [127:0] and the action at [223:128]
+0x41     EX_DELETE    2      as EX_INSERT, action ignored
+0x50     COMMIT       1      time T [127:64]
+0x60     CNT_READ     1      bank [65:64], index [83:72], clear [88]
+0x61     MTR_CONFIG   2      meter [73:64], aware [80], drop red [81], enable [82];
+                             beat 1 holds CIR [31:0], PIR [63:32], CBS [95:64],
+                             PBS [127:96]
+0x70     RSS_KEY      3      context [69:64], hash type [79:72]; beats 1 and 2 hold
+                             the 40-byte key, first key byte at beat 1 [7:0]
+0x71     RSS_TABLE    2      context [69:64], first entry [78:72] (a multiple of 16);
+                             beat 1 holds 16 queues of 12 bits at [191:0]
+=======  ===========  =====  ==========================================================
+
+Argument checks and effects:
+
+PROFILE
+  BAD_ARG if any byte selector is 176 or more or profile bits 767:763 are set.
+  The profile layout is ``DFC_PROF_*``: 39 byte selectors of 8 bits, 312 mask
+  bits, 23 nibble selectors of 6 bits and the exact-lookup enable. Writes the
+  shadow copy.
+
+DEFAULT
+  Writes the shadow copy of the group's default action.
+
+LPM_WRITE, LPM_DELETE
+  BAD_ARG if the table is 12 or more, the prefix length exceeds the table's
+  field width, or the class is 0 or does not fit the table's class width.
+  LPM_WRITE gives VISIBLE if the entry is visible in either epoch, and makes it
+  visible in the shadow epoch. LPM_DELETE gives MISSING if the entry is not
+  visible in the shadow epoch, and makes it invisible there.
+
+RNG_WRITE, RNG_DELETE
+  BAD_ARG if low > high, or the class is 0 or 32 or more. Visibility as for
+  the LPM commands.
+
+WC_BURST
+  BAD_ARG if the segment is at or above the segment count, N is 0, or the
+  first rule plus N exceeds 64, or an action fails its checks. VISIBLE if any
+  of the N rules is visible in either epoch, and then nothing is written. The
+  burst writes the rules' stride rows and actions and then makes the N rules
+  visible in the shadow epoch. Completion info is 0.
+
+WC_DELETE
+  BAD_ARG on an empty mask or a segment out of range. MISSING if any masked rule
+  is not visible in the shadow epoch. Makes the rules invisible in the shadow
+  epoch.
+
+WC_SEGSWAP
+  BAD_ARG if a position is at or above the segment count. Swaps two entries of
+  the shadow segment map. Positions 0 to (rules / 64) - 1 are searched in that
+  order, and the last two positions hold spare segments that are not
+  searched. Segment numbers in WC_BURST and WC_DELETE are physical segments,
+  so a replacement segment is written into a spare and swapped in by one
+  commit.
+
+EX_INSERT
+  EXISTS if an entry with the key is visible in the shadow epoch. The entry is
+  placed in the lowest free way of the table-0 bucket, else the lowest free way
+  of the table-1 bucket, else the lowest free stash entry, else the insert gives
+  STASH_FULL. A free place is invisible in both epochs. The entry becomes
+  visible in the shadow epoch. Info bits 1:0 give the place (0 table 0, 1
+  table 1, 2 stash), bits 3:2 the way and bits 15:4 the bucket or stash entry.
+
+EX_DELETE
+  MISSING if no entry with the key is visible in the shadow epoch. Makes it
+  invisible there. Info as for EX_INSERT.
+
+COMMIT
+  Arms a switch to the shadow epoch at time T and completes when the switch
+  is done, as described under `Commits and epochs`_.
+
+CNT_READ
+  Returns the packet count in data [127:64] and the byte count in data
+  [191:128] of one counter, and clears it when ``clear`` is set.
+
+MTR_CONFIG
+  Sets a meter's rates in bytes per nanosecond as unsigned fixed point with 24
+  fraction bits, and its burst sizes in bytes. Both buckets start full, and the
+  meter's time is the ``time_ns`` of the update slot that applies it. With
+  ``enable`` 0 the meter is unconfigured and gives color none. BAD_ARG if a
+  burst size is 0 while enabled.
+
+RSS_KEY, RSS_TABLE
+  Set a context's Toeplitz key, hash type (bit 0 IPv4 addresses, bit 1 IPv6
+  addresses, bit 2 L4 ports, bit 3 inner headers) and indirection entries. RSS
+  state is not shadowed and is used from the update slot that writes it.
+
+Groups and profiles take effect with the next commit, as every other rule
+state does. RSS and meter configuration does not wait for a commit.
+
+Commits and epochs
+------------------
+
+Rule state that a commit switches is kept per epoch. The header's epoch is
+fixed at acceptance and travels with it, so a header sees one rule set in
+every stage. Profiles, group defaults and segment maps have two copies.
+Exact ways, stash entries, wildcard rules, LPM entries and range comparators
+have one copy of their contents and one visibility bit per epoch. The epoch
+that headers use outside a commit is the active epoch, and the other is the
+shadow epoch. A command changes only the shadow epoch's view, and contents
+are written only into places invisible in both epochs.
+
+A COMMIT with time T arms the switch. While it is armed, a header accepted
+with a timestamp at or after T (a timestamp equal to T included) gets the
+shadow epoch, and an earlier one the active epoch, whichever port it came
+from and whatever its slot. Once ``time_ns`` has reached T and no header with
+a timestamp before T is waiting or being captured on either port, the shadow
+epoch becomes the active one. After L more cycles no header of the old epoch
+is left. The block then copies the new active view into the shadow view in
+every table in one cycle, moves each stash entry into a free way of its
+buckets where one exists, and gives the commit's completion. Each packet
+therefore sees all of the old rule set or all of the new one.
+
+A delete frees its place only at the next commit's copy. An insert retried
+after a delete into a full table succeeds only after that commit, and the
+stash entries displaced by the delete are moved back by it.
+
+Commands after a COMMIT wait for its completion, with one exception. A
+WC_BURST whose rules are all invisible in both epochs writes its rows and
+actions while the commit waits, and makes its rules visible in the shadow
+epoch after the copy. A WC_BURST some of whose rules are visible in either
+epoch waits for the copy and is checked only then, so a delete, a commit and
+a burst into the same rules succeed in command order whatever the timing.
+
+A cuckoo move changes where an entry lives but not what either epoch sees.
+The copy is written with its visibility bits before the place it leaves is
+cleared, so a moving flow is found on every lookup.
+
+Counters and meters
+-------------------
+
+Each instance has four banks of 4,096 counter pairs (64-bit packets, 64-bit
+bytes). A header updates the counters named by the merged action, one per
+bank. In the receive instance stage *s* can name only bank *s*. Counters wrap
+at 2^64 and read 0 after reset.
+
+The byte count and the meter charge use the frame's true length. When the
+length was known in the window, the update is made with the result. When it
+was not, the update is held until the frame's ``tlast`` (at most one open
+frame per port) and made then with the counted length. The meter colors the
+packet with the estimated length at lookup, and the difference between the
+true and the estimated length is charged to the buckets it took from when the
+frame ends.
+
+The 1,024 meters are RFC 2698 two-rate three-color meters, color-blind or
+color-aware. The pre-color in color-aware mode comes from the header's DSCP
+through the DSCP color table. Each bucket is refilled by its rate times the
+elapsed time since the meter's last update, with the elapsed time clamped to
+that bucket's own fill time (burst size divided by rate) before the multiply,
+so a long idle period fills both buckets and conforming traffic keeps its
+tokens. A timestamp behind the meter's time by up to 1,000 ns refills nothing
+and keeps the meter's time. A timestamp behind by more than that refills
+nothing and takes the new time, so a backward step of the PTP clock does not
+stop the refill. A red packet is dropped when the meter is configured to drop
+red.
+
+Counter reads and clears are commands that run in an update slot, so a read
+is ordered exactly between the headers accepted before and after that slot.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte offsets. Unlisted offsets read 0 and ignore
+writes. Write strobes apply per byte to RW registers. One write and one read
+may be outstanding, and AW and W may arrive in either order.
+
+======  =============  ====  ========  ==============================================
+Offset  Name           Kind  Reset     Fields
+======  =============  ====  ========  ==============================================
+0x000   ID             RO    44464301  block identification
+0x004   BUILD          RO              [3:0] stages, [7:4] direction (0 receive,
+                                       1 transmit), [15:8] L
+0x008   SIZES          RO              [15:0] wildcard rules, [31:16] exact buckets
+0x010   IRQ_STATUS     W1C   0         [7:0] status bits below
+0x014   IRQ_ENABLE     RW    0         [7:0] enables
+0x020   VXLAN_PORT     RW    4789      [15:0]
+0x024   GENEVE_PORT    RW    6081      [15:0]
+0x028   GTPU_PORT      RW    2152      [15:0]
+0x030   PORT0_CFG      RW    0         [3:0] start group, [27:16] default queue
+0x034   PORT1_CFG      RW    0         as PORT0_CFG
+0x040   DSCP_COLOR0-3  RW    0         2 bits per DSCP *d* in register *d*/16 at
+                                       bits 2(*d* mod 16)+1:2(*d* mod 16):
+                                       0 green, 1 yellow, 2 red, 3 green
+0x100   P0_STARTED     RO    0         frames started on port 0
+0x104   P0_ACCEPTED    RO    0         headers accepted
+0x108   P0_OVERFLOW    RO    0         headers refused for a full queue
+0x10C   P0_FRAME_ERR   RO    0         headers accepted with the error flag
+0x110   P0_PARSE_ERR   RO    0         headers with a parse error
+0x120   P1_*           RO    0         as 0x100 to 0x110 for port 1
+0x140   CMD_DONE       RO    0         completions given
+0x144   CMD_ERR1-7     RO    0         completions with status 1 to 7, at
+                                       0x144 + 4 (status - 1)
+0x160   COMMITS        RO    0         commits completed
+0x164   EX_REFUSED     RO    0         inserts refused with STASH_FULL
+0x168   STASH_USED     RO    0         [6:0] stash entries in use, all stages
+0x16C   STASH_HIGH     RO    0         [6:0] largest STASH_USED since reset
+======  =============  ====  ========  ==============================================
+
+Statistics are 32-bit counters that wrap.
+
+===  ===============  ==============================================
+Bit  Status           Set when
+===  ===============  ==============================================
+0    P0_OVERFLOW      a port 0 header is refused
+1    P1_OVERFLOW      a port 1 header is refused
+2    CMD_ERR          an error completion is given
+3    EX_REFUSED       an insert is refused with STASH_FULL
+4    P0_FRAME_ERR     a port 0 header is accepted with the error flag
+5    P1_FRAME_ERR     a port 1 header is accepted with the error flag
+6    P0_PARSE_ERR     a port 0 header has a parse error
+7    P1_PARSE_ERR     a port 1 header has a parse error
+===  ===============  ==============================================
+
+``d_irq`` is high while any status bit is set with its enable set.
+
+Requests that meet
+------------------
+
+The outcome, or the freedom of order, where two requests can meet on one
+place:
+
+* A header whose timestamp equals a commit's time T gets the new epoch.
+* A write by a command takes effect in one update slot. Headers accepted
+  before that slot do not see it, and headers accepted after it do, which
+  matters only for state that is not shadowed or for a header of the shadow
+  epoch during a commit.
+* A wildcard burst writes only rules that are invisible in both epochs, so
+  lookups during the burst never match a partly written rule. A cuckoo move
+  keeps the flow findable on every lookup.
+* A counter read runs in one update slot and sees exactly the updates of the
+  headers accepted before it.
+* A W1C write that clears a status bit in the same cycle as the hardware sets
+  it leaves the bit set.
+* A register write is used by headers accepted 32 or more cycles after its B
+  response. Headers in flight at the time of the write can see the old or the
+  new value, field by field.
+* A command cut by the instance's reset gets no completion and changes
+  nothing that the reset does not clear. The ring must restart at a command
+  boundary.
+
+Reset
+-----
+
+``rx_rst`` and ``tx_rst`` each reset one instance and never disturb the other.
+A reset clears the instance's control state: tables read empty, counters read
+0, meters are unconfigured, the epoch is 0, no commit is pending, the header
+queues are empty, the sequence numbers and statistics restart, and the
+registers take their reset values. RAM contents are never assumed, because
+visibility bits and written flags in flops guard every RAM. While in reset,
+``s_cmd`` and the AXI4-Lite channels are not ready, the taps accept nothing and
+no output is valid. A transfer in the first cycle after reset is handled
+normally.
+
+Each tap keeps following ``tvalid`` and ``tlast`` during its instance's reset.
+A frame that spans the reset is ignored to its ``tlast``, and a frame that
+starts in the first cycle after reset is captured. The frame trackers are
+cleared only by ``por``, which must be held high for at least one cycle at
+power-up while the taps are idle. ``por`` resets nothing else.
