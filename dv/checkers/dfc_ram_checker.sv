@@ -1,0 +1,76 @@
+// RAM wrapper checker
+
+module dfc_ram_checker #(
+    parameter int DEPTH = 16,
+    parameter int WIDTH = 64,
+    parameter bit TWO_PORT = 1'b0
+) (
+    input logic                     clk,
+    input logic                     read_en,
+    input logic [$clog2(DEPTH)-1:0] read_addr,
+    input logic                     write_en,
+    input logic [$clog2(DEPTH)-1:0] write_addr,
+    input logic [        WIDTH-1:0] write_mask
+);
+
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam bit MACRO_MAPPED = (DEPTH * WIDTH > FLOP_MAX_BITS);
+
+  // Addresses
+  read_addr_known :
+  assert property (@(posedge clk) read_en |-> !$isunknown(read_addr))
+  else $error("%m: read address is X");
+
+  write_addr_known :
+  assert property (@(posedge clk) write_en |-> !$isunknown(write_addr))
+  else $error("%m: write address is X");
+
+  read_addr_in_range :
+  assert property (@(posedge clk) read_en && !$isunknown(read_addr) |-> read_addr < DEPTH)
+  else $error("%m: read address %0d past depth %0d", read_addr, DEPTH);
+
+  write_addr_in_range :
+  assert property (@(posedge clk) write_en && !$isunknown(write_addr) |-> write_addr < DEPTH)
+  else $error("%m: write address %0d past depth %0d", write_addr, DEPTH);
+
+  // Macros have no write mask
+  if (MACRO_MAPPED) begin : g_macro_rules
+    full_write_mask :
+    assert property (@(posedge clk) write_en |-> &write_mask)
+    else $error("%m: partial write mask on a macro-mapped RAM");
+  end
+
+  // Same-word read and write on two ports
+  if (TWO_PORT) begin : g_two_port_rules
+    no_read_write_collision :
+    assert property (@(posedge clk) !(read_en && write_en && read_addr == write_addr))
+    else $error("%m: read and write of address %0d in one cycle", read_addr);
+  end
+
+endmodule
+
+bind dfc_ram_sp dfc_ram_checker #(
+    .DEPTH   (DEPTH),
+    .WIDTH   (WIDTH),
+    .TWO_PORT(1'b0)
+) u_ram_checker (
+    .clk       (clk),
+    .read_en   (en && !we),
+    .read_addr (addr),
+    .write_en  (en && we),
+    .write_addr(addr),
+    .write_mask(wmask)
+);
+
+bind dfc_ram_1r1w dfc_ram_checker #(
+    .DEPTH   (DEPTH),
+    .WIDTH   (WIDTH),
+    .TWO_PORT(1'b1)
+) u_ram_checker (
+    .clk       (clk),
+    .read_en   (ren),
+    .read_addr (raddr),
+    .write_en  (wen),
+    .write_addr(waddr),
+    .write_mask({WIDTH{1'b1}})
+);

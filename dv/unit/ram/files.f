@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/ram/dfc_ram_sp.v
+rtl/ram/dfc_ram_1r1w.v
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_256x32.v
+dv/models/fakeregfile_128x64.v
+dv/checkers/dfc_ram_checker.sv

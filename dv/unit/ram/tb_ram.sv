@@ -1,0 +1,457 @@
+// RAM wrapper testbench
+
+module tb_ram_sp_port #(
+    parameter int DEPTH = 16,
+    parameter int WIDTH = 64,
+    parameter int RANDOM_CYCLES = 3000,
+    parameter string NAME = "sp"
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors,
+    output int   reads
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam bit MACRO_MAPPED = (DEPTH * WIDTH > 4096);
+
+  logic              en;
+  logic              we;
+  logic [ADDR_W-1:0] addr;
+  logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] wmask;
+  logic [ WIDTH-1:0] rdata;
+
+  dfc_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .wmask(wmask),
+      .rdata(rdata)
+  );
+
+  // Reference contents and which bits of them were written
+  logic [WIDTH-1:0] model[DEPTH];
+  logic [WIDTH-1:0] known[DEPTH];
+  logic [WIDTH-1:0] last_rdata;
+  int recent[8];
+  int cycle;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int i = 0; i < WIDTH; i += 32) begin
+      word = (word << 32) | WIDTH'($urandom());
+    end
+    return word;
+  endfunction
+
+  function automatic int random_addr();
+    int pick = $urandom_range(5);
+    case (pick)
+      0: return recent[$urandom_range(7)];
+      1: return $urandom_range(1) ? 0 : DEPTH - 1;
+      2: return ($urandom_range(1) ? 255 : 256) % DEPTH;
+      default: return $urandom_range(DEPTH - 1);
+    endcase
+  endfunction
+
+  // Drive one cycle and check what the wrapper gives back
+  task automatic step(input bit do_en, input bit do_we, input int a, input logic [WIDTH-1:0] d,
+                      input logic [WIDTH-1:0] m);
+    logic [WIDTH-1:0] diff;
+    en    = do_en;
+    we    = do_we;
+    addr  = ADDR_W'(a);
+    wdata = d;
+    wmask = m;
+    @(negedge clk);
+    cycle++;
+
+    if (do_en && !do_we) begin
+      diff = (rdata ^ model[a]) & known[a];
+      if (diff !== '0) begin
+        $error("%s: cycle %0d read of address %0d gave %h, expected %h under %h", NAME, cycle, a,
+               rdata, model[a], known[a]);
+        errors++;
+      end
+      reads++;
+    end else if (rdata !== last_rdata) begin
+      $error("%s: cycle %0d read data changed without a read", NAME, cycle);
+      errors++;
+    end
+
+    if (do_en && do_we) begin
+      model[a] = (model[a] & ~m) | (d & m);
+      known[a] = known[a] | m;
+      recent[$urandom_range(7)] = a;
+    end
+    last_rdata = rdata;
+  endtask
+
+  initial begin
+    logic [WIDTH-1:0] mask;
+    done   = 1'b0;
+    errors = 0;
+    reads  = 0;
+    cycle  = 0;
+    en     = 1'b0;
+    we     = 1'b0;
+    addr   = '0;
+    wdata  = '0;
+    wmask  = '0;
+    foreach (known[i]) known[i] = '0;
+    foreach (recent[i]) recent[i] = 0;
+    @(negedge clk);
+    last_rdata = rdata;
+
+    // Write every word, then read every word
+    for (int a = 0; a < DEPTH; a++) step(1'b1, 1'b1, a, random_word(), '1);
+    for (int a = 0; a < DEPTH; a++) step(1'b1, 1'b0, a, random_word(), random_word());
+    $display("%s: sweep done, %0d reads, %0d errors", NAME, reads, errors);
+
+    // Random reads, writes and idle cycles
+    for (int n = 0; n < RANDOM_CYCLES; n++) begin
+      mask = '1;
+      if (!MACRO_MAPPED && $urandom_range(1)) mask = random_word();
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3: step(1'b1, 1'b1, random_addr(), random_word(), mask);
+        4, 5, 6, 7: step(1'b1, 1'b0, random_addr(), random_word(), random_word());
+        default: step(1'b0, 1'($urandom_range(1)), random_addr(), random_word(), random_word());
+      endcase
+    end
+    $display("%s: random done, %0d reads, %0d errors", NAME, reads, errors);
+    done = 1'b1;
+  end
+
+endmodule
+
+module tb_ram_1r1w_port #(
+    parameter int DEPTH = 16,
+    parameter int WIDTH = 64,
+    parameter int RANDOM_CYCLES = 3000,
+    parameter string NAME = "1r1w"
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors,
+    output int   reads
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  logic              ren;
+  logic [ADDR_W-1:0] raddr;
+  logic [ WIDTH-1:0] rdata;
+  logic              wen;
+  logic [ADDR_W-1:0] waddr;
+  logic [ WIDTH-1:0] wdata;
+
+  dfc_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .clk  (clk),
+      .ren  (ren),
+      .raddr(raddr),
+      .rdata(rdata),
+      .wen  (wen),
+      .waddr(waddr),
+      .wdata(wdata)
+  );
+
+  logic [WIDTH-1:0] model[DEPTH];
+  bit known[DEPTH];
+  logic [WIDTH-1:0] last_rdata;
+  int recent[8];
+  int cycle;
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    for (int i = 0; i < WIDTH; i += 32) begin
+      word = (word << 32) | WIDTH'($urandom());
+    end
+    return word;
+  endfunction
+
+  function automatic int random_addr();
+    int pick = $urandom_range(5);
+    case (pick)
+      0: return recent[$urandom_range(7)];
+      1: return $urandom_range(1) ? 0 : DEPTH - 1;
+      2: return ($urandom_range(1) ? 127 : 128) % DEPTH;
+      default: return $urandom_range(DEPTH - 1);
+    endcase
+  endfunction
+
+  // Drive one cycle and check what the wrapper gives back
+  task automatic step(input bit do_read, input int read_addr, input bit do_write,
+                      input int write_addr, input logic [WIDTH-1:0] d);
+    ren   = do_read;
+    raddr = ADDR_W'(read_addr);
+    wen   = do_write;
+    waddr = ADDR_W'(write_addr);
+    wdata = d;
+    @(negedge clk);
+    cycle++;
+
+    if (do_read) begin
+      if (known[read_addr] && rdata !== model[read_addr]) begin
+        $error("%s: cycle %0d read of address %0d gave %h, expected %h", NAME, cycle, read_addr,
+               rdata, model[read_addr]);
+        errors++;
+      end
+      reads++;
+    end else if (rdata !== last_rdata) begin
+      $error("%s: cycle %0d read data changed without a read", NAME, cycle);
+      errors++;
+    end
+
+    if (do_write) begin
+      model[write_addr] = d;
+      known[write_addr] = 1'b1;
+      recent[$urandom_range(7)] = write_addr;
+    end
+    last_rdata = rdata;
+  endtask
+
+  initial begin
+    int read_addr;
+    int write_addr;
+    bit do_read;
+    bit do_write;
+    done   = 1'b0;
+    errors = 0;
+    reads  = 0;
+    cycle  = 0;
+    ren    = 1'b0;
+    raddr  = '0;
+    wen    = 1'b0;
+    waddr  = '0;
+    wdata  = '0;
+    foreach (known[i]) known[i] = 1'b0;
+    foreach (recent[i]) recent[i] = 0;
+    @(negedge clk);
+    last_rdata = rdata;
+
+    // Write every word, then read each one while writing the next
+    for (int a = 0; a < DEPTH; a++) step(1'b0, 0, 1'b1, a, random_word());
+    for (int a = 0; a < DEPTH; a++) step(1'b1, a, 1'b1, (a + 1) % DEPTH, random_word());
+    $display("%s: sweep done, %0d reads, %0d errors", NAME, reads, errors);
+
+    // Random traffic on both ports, never on one word at once
+    for (int n = 0; n < RANDOM_CYCLES; n++) begin
+      do_read = ($urandom_range(3) != 0);
+      do_write = ($urandom_range(3) != 0);
+      read_addr = random_addr();
+      write_addr = random_addr();
+      if (do_read && do_write && read_addr == write_addr) write_addr = (write_addr + 1) % DEPTH;
+      step(do_read, read_addr, do_write, write_addr, random_word());
+    end
+    $display("%s: random done, %0d reads, %0d errors", NAME, reads, errors);
+    done = 1'b1;
+  end
+
+endmodule
+
+module tb_ram;
+
+  localparam int SP_PORTS = 8;
+  localparam int TP_PORTS = 5;
+  localparam int WATCHDOG_CYCLES = 40000;
+
+  logic clk;
+  logic [SP_PORTS-1:0] sp_done;
+  logic [TP_PORTS-1:0] tp_done;
+  int sp_errors[SP_PORTS];
+  int sp_reads[SP_PORTS];
+  int tp_errors[TP_PORTS];
+  int tp_reads[TP_PORTS];
+  int cycles;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Single-port, flops
+  tb_ram_sp_port #(
+      .DEPTH(16),
+      .WIDTH(64),
+      .NAME ("sp 16x64 flops")
+  ) u_sp_16x64 (
+      .clk(clk),
+      .done(sp_done[0]),
+      .errors(sp_errors[0]),
+      .reads(sp_reads[0])
+  );
+  tb_ram_sp_port #(
+      .DEPTH(64),
+      .WIDTH(64),
+      .NAME ("sp 64x64 flops")
+  ) u_sp_64x64 (
+      .clk(clk),
+      .done(sp_done[1]),
+      .errors(sp_errors[1]),
+      .reads(sp_reads[1])
+  );
+
+  // Single-port, wide macros
+  tb_ram_sp_port #(
+      .DEPTH(1024),
+      .WIDTH(1728),
+      .NAME ("sp 1024x1728 macros")
+  ) u_sp_1024x1728 (
+      .clk(clk),
+      .done(sp_done[2]),
+      .errors(sp_errors[2]),
+      .reads(sp_reads[2])
+  );
+  tb_ram_sp_port #(
+      .DEPTH(512),
+      .WIDTH(1728),
+      .NAME ("sp 512x1728 macros")
+  ) u_sp_512x1728 (
+      .clk(clk),
+      .done(sp_done[3]),
+      .errors(sp_errors[3]),
+      .reads(sp_reads[3])
+  );
+  tb_ram_sp_port #(
+      .DEPTH(288),
+      .WIDTH(96),
+      .NAME ("sp 288x96 macros")
+  ) u_sp_288x96 (
+      .clk(clk),
+      .done(sp_done[4]),
+      .errors(sp_errors[4]),
+      .reads(sp_reads[4])
+  );
+  tb_ram_sp_port #(
+      .DEPTH(160),
+      .WIDTH(96),
+      .NAME ("sp 160x96 macros")
+  ) u_sp_160x96 (
+      .clk(clk),
+      .done(sp_done[5]),
+      .errors(sp_errors[5]),
+      .reads(sp_reads[5])
+  );
+
+  // Single-port, narrow macros
+  tb_ram_sp_port #(
+      .DEPTH(300),
+      .WIDTH(48),
+      .NAME ("sp 300x48 macros")
+  ) u_sp_300x48 (
+      .clk(clk),
+      .done(sp_done[6]),
+      .errors(sp_errors[6]),
+      .reads(sp_reads[6])
+  );
+  tb_ram_sp_port #(
+      .DEPTH(1024),
+      .WIDTH(16),
+      .NAME ("sp 1024x16 macros")
+  ) u_sp_1024x16 (
+      .clk(clk),
+      .done(sp_done[7]),
+      .errors(sp_errors[7]),
+      .reads(sp_reads[7])
+  );
+
+  // Two-port, flops
+  tb_ram_1r1w_port #(
+      .DEPTH(16),
+      .WIDTH(64),
+      .NAME ("1r1w 16x64 flops")
+  ) u_tp_16x64 (
+      .clk(clk),
+      .done(tp_done[0]),
+      .errors(tp_errors[0]),
+      .reads(tp_reads[0])
+  );
+  tb_ram_1r1w_port #(
+      .DEPTH(64),
+      .WIDTH(64),
+      .NAME ("1r1w 64x64 flops")
+  ) u_tp_64x64 (
+      .clk(clk),
+      .done(tp_done[1]),
+      .errors(tp_errors[1]),
+      .reads(tp_reads[1])
+  );
+
+  // Two-port, macros
+  tb_ram_1r1w_port #(
+      .DEPTH(4096),
+      .WIDTH(128),
+      .NAME ("1r1w 4096x128 macros")
+  ) u_tp_4096x128 (
+      .clk(clk),
+      .done(tp_done[2]),
+      .errors(tp_errors[2]),
+      .reads(tp_reads[2])
+  );
+  tb_ram_1r1w_port #(
+      .DEPTH(200),
+      .WIDTH(100),
+      .NAME ("1r1w 200x100 macros")
+  ) u_tp_200x100 (
+      .clk(clk),
+      .done(tp_done[3]),
+      .errors(tp_errors[3]),
+      .reads(tp_reads[3])
+  );
+  tb_ram_1r1w_port #(
+      .DEPTH(130),
+      .WIDTH(64),
+      .NAME ("1r1w 130x64 macros")
+  ) u_tp_130x64 (
+      .clk(clk),
+      .done(tp_done[4]),
+      .errors(tp_errors[4]),
+      .reads(tp_reads[4])
+  );
+
+  // Watchdog
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) begin
+        $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+  end
+
+  // Collect the results
+  initial begin
+    int errors;
+    int reads;
+    $display("tb_ram: %0d single-port and %0d two-port wrappers", SP_PORTS, TP_PORTS);
+    wait (&sp_done && &tp_done);
+    errors = 0;
+    reads  = 0;
+    foreach (sp_errors[i]) begin
+      errors += sp_errors[i];
+      reads += sp_reads[i];
+    end
+    foreach (tp_errors[i]) begin
+      errors += tp_errors[i];
+      reads += tp_reads[i];
+    end
+    $display("tb_ram: %0d reads checked, %0d errors, %0d cycles", reads, errors, cycles);
+    if (errors == 0 && reads > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
