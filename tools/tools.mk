@@ -1,0 +1,38 @@
+# Tool commands and recipes
+
+# Simulator: one run of a testbench, compiled and started in one call
+SIM_RUN = poppy sim -initreg random:{seed} --seed {seed} --status {status} --status-ended \
+	{plusargs} -f {files} {tb} --top {top}
+SIM_REFUSED = refused
+SIM_CXX = poppy verilate
+
+# Synthesis, layout and equivalence
+SYNTH = gatesyn
+PNR = laypnr
+EQCHECK = eqcheck
+
+export SIM_RUN SIM_REFUSED SIM_CXX
+
+ELAB_FLAGS = --rules chip --no-latches \
+	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
+
+# Read the whole design and refuse latches, loops and bad drivers
+elab:
+	@echo "elab: reading $(TOP) from $(TOP_F)"
+	@test -f $(TOP_F) || { echo "elab: $(TOP_F) is missing, nothing to read"; exit 1; }
+	$(SYNTH) lint --top $(TOP) $(ELAB_FLAGS) -f $(TOP_F)
+	@echo "elab: $(TOP) passed"
+
+# Synthesize the whole design at the slow corner
+synth:
+	@test -f $(TOP_F) || { echo "synth: $(TOP_F) is missing"; exit 1; }
+	@test -f $(SDC) || { echo "synth: $(SDC) is missing"; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	tools/synth.sh $(TOP) $(TOP_F) $(SDC) $(BUILD)/synth $(JOBS)
+
+# Print the tool versions
+tool-versions:
+	@poppy --version
+	@$(SYNTH) --version
+	@$(PNR) --version
+	@$(EQCHECK) --version
