@@ -1,0 +1,146 @@
+// Longest-prefix table
+
+`include "dfc_defs.vh"
+
+module dfc_lpm_table #(
+    parameter WIDTH   = 32,
+    parameter CLASS_W = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    input  wire [  WIDTH-1:0] field,
+    input  wire               field_valid,
+    input  wire               epoch,
+    output wire [CLASS_W-1:0] class_code,
+
+    input  wire                                write_en,
+    input  wire                                vis_en,
+    input  wire [$clog2(`DFC_LPM_ENTRIES)-1:0] write_entry,
+    input  wire [                   WIDTH-1:0] write_value,
+    input  wire [                         7:0] write_length,
+    input  wire [                 CLASS_W-1:0] write_class,
+    input  wire [                         1:0] vis_we,
+    input  wire [                         1:0] vis_val,
+    input  wire                                view_copy,
+    input  wire                                view_copy_epoch,
+    output wire [      2*`DFC_LPM_ENTRIES-1:0] vis
+);
+
+  localparam ENTRIES = `DFC_LPM_ENTRIES;
+  localparam LENGTH_W = $clog2(WIDTH + 1);
+  localparam NODES = 2 * ENTRIES - 1;
+  localparam [7:0] MAX_LENGTH = WIDTH[7:0];
+
+  // Entries
+  reg     [    WIDTH-1:0] value_reg       [0:ENTRIES-1];
+  reg     [ LENGTH_W-1:0] length_reg      [0:ENTRIES-1];
+  reg     [  CLASS_W-1:0] class_reg       [0:ENTRIES-1];
+  reg     [2*ENTRIES-1:0] vis_reg;
+  reg     [2*ENTRIES-1:0] vis_next;
+
+  // Lookup pipeline
+  reg     [    WIDTH-1:0] field_reg;
+  reg                     field_valid_reg;
+  reg                     epoch_reg;
+  reg     [  ENTRIES-1:0] match_next;
+  reg     [  ENTRIES-1:0] match_reg;
+  reg     [  CLASS_W-1:0] class_code_next;
+  reg     [  CLASS_W-1:0] class_code_reg;
+
+  // Selection tree, leaves at ENTRIES-1 and up
+  reg                     node_hit        [  0:NODES-1];
+  reg     [ LENGTH_W-1:0] node_length     [  0:NODES-1];
+  reg     [  CLASS_W-1:0] node_class      [  0:NODES-1];
+
+  wire    [ LENGTH_W-1:0] length_clamped;
+  reg     [    WIDTH-1:0] prefix_mask;
+  integer                 e;
+  integer                 n;
+  integer                 p;
+
+  assign class_code = class_code_reg;
+  assign vis = vis_reg;
+
+  // Store entry contents
+  assign length_clamped = (write_length > MAX_LENGTH) ? MAX_LENGTH[LENGTH_W-1:0] :
+      write_length[LENGTH_W-1:0];
+
+  always @(posedge clk) begin
+    if (write_en) begin
+      value_reg[write_entry]  <= write_value;
+      length_reg[write_entry] <= length_clamped;
+      class_reg[write_entry]  <= write_class;
+    end
+  end
+
+  // Update visibility, write over copy
+  always @* begin
+    vis_next = vis_reg;
+    if (view_copy) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        vis_next[2*e+!view_copy_epoch] = vis_reg[2*e+view_copy_epoch];
+      end
+    end
+    if (vis_en) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        if (vis_we[p]) begin
+          vis_next[2*write_entry+p] = vis_val[p];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vis_reg <= {2 * ENTRIES{1'b0}};
+    end else begin
+      vis_reg <= vis_next;
+    end
+  end
+
+  // Register the field
+  always @(posedge clk) begin
+    field_reg       <= field;
+    field_valid_reg <= field_valid;
+    epoch_reg       <= epoch;
+  end
+
+  // Compare prefixes
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      prefix_mask = ~({WIDTH{1'b1}} >> length_reg[e]);
+      match_next[e] = field_valid_reg && vis_reg[2*e+epoch_reg] &&
+          (((field_reg ^ value_reg[e]) & prefix_mask) == {WIDTH{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    match_reg <= match_next;
+  end
+
+  // Pick the longest match, lower entry on a tie
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      node_hit[ENTRIES-1+e]    = match_reg[e];
+      node_length[ENTRIES-1+e] = length_reg[e];
+      node_class[ENTRIES-1+e]  = class_reg[e];
+    end
+    for (n = ENTRIES - 2; n >= 0; n = n - 1) begin
+      if (node_hit[2*n+2] && (!node_hit[2*n+1] || node_length[2*n+2] > node_length[2*n+1])) begin
+        node_length[n] = node_length[2*n+2];
+        node_class[n]  = node_class[2*n+2];
+      end else begin
+        node_length[n] = node_length[2*n+1];
+        node_class[n]  = node_class[2*n+1];
+      end
+      node_hit[n] = node_hit[2*n+1] || node_hit[2*n+2];
+    end
+    class_code_next = node_hit[0] ? node_class[0] : {CLASS_W{1'b0}};
+  end
+
+  always @(posedge clk) begin
+    class_code_reg <= class_code_next;
+  end
+
+endmodule
