@@ -1,0 +1,48 @@
+# Daphnite-FC build
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+TOP ?= dfc_top
+TOP_F ?= rtl/$(TOP).f
+SDC ?= syn/$(TOP).sdc
+MACRO_MODELS := $(sort $(wildcard dv/models/fake*.v))
+MACROS := $(basename $(notdir $(MACRO_MODELS)))
+
+# The top-level harness build sets TOP_HARNESS to its binary
+TOP_HARNESS ?=
+-include dv/top/top.mk
+
+.PHONY: all ci lint elab test mutants synth top-harness tool-versions clean
+
+all: ci
+
+# Run every CI step, then fail if any of them failed
+ci:
+	@status=0; \
+	for step in lint test elab mutants; do \
+	  echo "ci: $$step"; \
+	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; status=1; }; \
+	done; \
+	exit $$status
+
+lint:
+	$(PYTHON) dv/scripts/lint.py --build $(BUILD)/lint --models "$(MACRO_MODELS)"
+
+# A harness that fails to build leaves no binary, so its tests fail as not run
+test:
+	@if [ -n "$(TOP_HARNESS)" ]; then \
+	  $(MAKE) --no-print-directory top-harness || rm -f $(TOP_HARNESS); \
+	fi
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/tests --jobs $(JOBS) --harness "$(TOP_HARNESS)"
+
+top-harness: $(TOP_HARNESS)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --harness "$(TOP_HARNESS)"
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/tools.mk

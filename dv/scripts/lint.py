@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""RTL lint with Verilator and slang."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+WAIVERS = ROOT / "dv/scripts/lint.vlt"
+SLANG_WAIVERS = ROOT / "dv/scripts/slang_waivers.txt"
+
+
+def slang_waiver_options():
+    options = []
+    for line in SLANG_WAIVERS.read_text().splitlines():
+        option, _, reason = line.partition("#")
+        option = option.strip()
+        if not option:
+            continue
+        if not reason.strip():
+            sys.exit(f"lint: slang waiver '{option}' has no reason")
+        options.append(option)
+    return options
+
+
+def module_names(path):
+    return re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE)
+
+
+def builds(models):
+    """Shipped file lists, or every RTL module on its own until the top lands."""
+    lists = sorted((ROOT / "rtl").glob("*.f"))
+    if lists:
+        return [(f.stem, ["-f", str(f.relative_to(ROOT))] + models) for f in lists]
+
+    # Find each module's children by file name, so one unit's fault stays its own
+    folders = sorted({s.parent for s in (ROOT / "rtl").rglob("*.v")})
+    folders += sorted({(ROOT / m).parent for m in models})
+    search = ["+incdir+rtl/include"]
+    for folder in folders:
+        search += ["-y", str(folder.relative_to(ROOT))]
+    result = []
+    for source in sorted((ROOT / "rtl").rglob("*.v")):
+        for name in module_names(source):
+            result.append((name, search + [str(source.relative_to(ROOT))]))
+    return result
+
+
+def run(command, log):
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    log.write_text(output)
+    return result.returncode, output
+
+
+def lint_verilator(top, files, log):
+    command = ["verilator", "--lint-only", "-Wall", "--top-module", top, str(WAIVERS)]
+    command += files
+    code, output = run(command, log)
+    warnings = [l for l in output.splitlines() if l.startswith("%Warning") or l.startswith("%Error")]
+    return code == 0 and not warnings, warnings
+
+
+def lint_slang(top, files, log):
+    command = ["slang", "--top", top, "-Wextra", "--libext", ".v"] + slang_waiver_options() + files
+    code, output = run(command, log)
+    warnings = [l for l in output.splitlines() if ": warning:" in l or ": error:" in l]
+    return code == 0 and not warnings, warnings
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/lint")
+    parser.add_argument("--models", default="", help="macro models, space separated")
+    args = parser.parse_args()
+
+    build = Path(args.build)
+    if not build.is_absolute():
+        build = ROOT / build
+    build.mkdir(parents=True, exist_ok=True)
+    models = args.models.split()
+
+    targets = builds(models)
+    if not targets:
+        print("lint: no RTL found")
+        return 1
+
+    failures = 0
+    for top, files in targets:
+        for tool, check in (("verilator", lint_verilator), ("slang", lint_slang)):
+            log = build / f"{top}.{tool}.log"
+            ok, warnings = check(top, files, log)
+            print(f"lint: {tool:9} {top:24} {'ok' if ok else 'FAILED'}", flush=True)
+            if not ok:
+                failures += 1
+                for line in warnings[:20] or [f"see {log}"]:
+                    print(f"    {line}")
+    print(f"lint: {len(targets)} tops, {failures} failed checks")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

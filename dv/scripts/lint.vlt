@@ -1,0 +1,8 @@
+`verilator_config
+
+// Macros have no write mask, so the macro mapping of the single-port wrapper
+// leaves wmask unread. The RAM checker requires it to be all ones there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/dfc_ram_sp.v" -match "*'wmask'*"
+
+// Read bits of the tied-off macro columns past WIDTH are never used.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/dfc_ram_*.v" -match "*'read_bus'*"
