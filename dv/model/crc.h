@@ -1,0 +1,12 @@
+// Bitwise CRC-32 and CRC-32C
+
+#ifndef DFC_CRC_H
+#define DFC_CRC_H
+
+#include <cstddef>
+#include <cstdint>
+
+uint32_t crc32_ieee(const uint8_t* data, size_t n);
+uint32_t crc32_castagnoli(const uint8_t* data, size_t n);
+
+#endif
