@@ -1,0 +1,315 @@
+// Ingress checker
+
+`include "dfc_defs.vh"
+
+module dfc_ingress_checker (
+    input logic                   clk,
+    input logic                   rst,
+    input logic [`DFC_TIME_W-1:0] time_ns,
+    input logic                   commit_valid,
+    input logic [`DFC_TIME_W-1:0] commit_time,
+    input logic                   commit_switch,
+    input logic                   active_epoch,
+    input logic                   hdr_valid,
+    input logic                   hdr_upd,
+    input logic [ `DFC_WIN_W-1:0] hdr_data,
+    input logic [`DFC_META_W-1:0] hdr_meta,
+    input logic [            1:0] ev_started,
+    input logic [            1:0] ev_accepted,
+    input logic [            1:0] ev_overflow,
+    input logic [            1:0] ev_frame_err,
+    input logic [            1:0] frame_start,
+    input logic [            1:0] cap_done,
+    input logic [ `DFC_WIN_W-1:0] cap_data0,
+    input logic [ `DFC_WIN_W-1:0] cap_data1,
+    input logic [`DFC_META_W-1:0] cap_meta0,
+    input logic [`DFC_META_W-1:0] cap_meta1,
+    input logic [            1:0] cap_busy,
+    input logic [`DFC_TIME_W-1:0] cap_busy_ts0,
+    input logic [`DFC_TIME_W-1:0] cap_busy_ts1,
+    input logic [            1:0] queue_refused,
+    input logic [            1:0] queue_empty,
+    input logic [            1:0] issue
+);
+
+  localparam int DEPTH = `DFC_HDR_QDEPTH;
+
+  typedef struct {
+    logic [`DFC_WIN_W-1:0]  data;
+    logic [`DFC_META_W-1:0] meta;
+  } header_t;
+
+  header_t                       waiting         [2][$];
+  logic    [`DFC_SLOT_POS_W-1:0] slot_model;
+  logic                          slot_upd_model;
+  logic                          slot_port_model;
+  logic                          armed_model;
+  logic    [    `DFC_TIME_W-1:0] time_model;
+  logic                          expect_valid;
+  logic                          switch_expected;
+  logic                          expect_epoch;
+  header_t                       expect_header;
+  int                            failures = 0;
+
+  // Slot schedule from its own counter
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_model <= '0;
+    end else begin
+      slot_model <= slot_model + 1'b1;
+    end
+  end
+
+  assign slot_upd_model  = (slot_model == `DFC_SLOT_UPD_A) || (slot_model == `DFC_SLOT_UPD_B);
+  assign slot_port_model = (slot_model < 5'd15) ? slot_model[0] : !slot_model[0];
+
+  // Reference queues, commit state and expected issue
+  always @(posedge clk) begin
+    logic    [1:0] pushed;
+    logic          issued;
+    logic          owner;
+    logic          old_left;
+    header_t       head;
+
+    expect_valid <= 1'b0;
+    switch_expected <= 1'b0;
+    if (rst) begin
+      waiting[0].delete();
+      waiting[1].delete();
+      armed_model <= 1'b0;
+    end else begin
+      owner  = slot_port_model;
+      issued = !slot_upd_model && (waiting[owner].size() > 0);
+
+      // Check the refusal against the waiting count
+      for (int port = 0; port < 2; port++) begin
+        logic full_next;
+        full_next = (waiting[port].size() == DEPTH) && !(issued && owner == port);
+        if (cap_done[port] && (queue_refused[port] != full_next)) begin
+          failures++;
+          $error("%m: port %0d refusal %0b, expected %0b with %0d waiting", port,
+                 queue_refused[port], full_next, waiting[port].size());
+        end
+        pushed[port] = cap_done[port] && !full_next;
+      end
+
+      // Check the issue against the oldest waiting header
+      if (issue != (issued ? (2'b01 << owner) : 2'b00)) begin
+        failures++;
+        $error("%m: issue %b at slot %0d, expected %0b for port %0d", issue, slot_model, issued,
+               owner);
+      end
+
+      // Check that no older header is left at a switch
+      old_left = 1'b0;
+      for (int port = 0; port < 2; port++) begin
+        for (int i = 0; i < waiting[port].size(); i++) begin
+          if (waiting[port][i].meta[`DFC_META_TS+:`DFC_TIME_W] < time_model) old_left = 1'b1;
+        end
+      end
+      if (cap_busy[0] && cap_busy_ts0 < time_model) old_left = 1'b1;
+      if (cap_busy[1] && cap_busy_ts1 < time_model) old_left = 1'b1;
+
+      if (issued) begin
+        head = waiting[owner].pop_front();
+        expect_valid <= 1'b1;
+        expect_header <= head;
+        expect_epoch <= (armed_model && head.meta[`DFC_META_TS+:`DFC_TIME_W] >= time_model) ?
+            !active_epoch : active_epoch;
+      end
+
+      if (pushed[0]) waiting[0].push_back('{data: cap_data0, meta: cap_meta0});
+      if (pushed[1]) waiting[1].push_back('{data: cap_data1, meta: cap_meta1});
+
+      if (commit_valid) begin
+        armed_model <= 1'b1;
+        time_model  <= commit_time;
+      end else if (armed_model && time_ns >= time_model && !old_left) begin
+        armed_model <= 1'b0;
+      end
+
+      switch_expected <= armed_model && time_ns >= time_model && !old_left;
+    end
+  end
+
+  // Issue register contents
+  always @(posedge clk) begin
+    if (!rst && expect_valid) begin
+      logic [`DFC_META_W-1:0] meta_expected;
+      meta_expected = expect_header.meta;
+      meta_expected[`DFC_META_EPOCH] = expect_epoch;
+      if (!hdr_valid) begin
+        failures++;
+        $error("%m: header seq %0d was issued but hdr_valid is low",
+               expect_header.meta[`DFC_META_SEQ+:`DFC_SEQ_W]);
+      end else if (hdr_meta !== meta_expected || hdr_data !== expect_header.data) begin
+        failures++;
+        $error("%m: issued header differs, meta %h, expected %h", hdr_meta, meta_expected);
+      end
+    end
+    if (!rst && !expect_valid && hdr_valid) begin
+      failures++;
+      $error("%m: hdr_valid without an issue");
+    end
+    if (!rst && commit_switch != switch_expected) begin
+      failures++;
+      $error("%m: commit_switch %0b, expected %0b", commit_switch, switch_expected);
+    end
+  end
+
+  // Markers
+  valid_upd_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !(hdr_valid && hdr_upd))
+  else begin
+    failures++;
+    $error("%m: hdr_valid and hdr_upd together");
+  end
+
+  upd_on_update_slot :
+  assert property (@(posedge clk) disable iff (rst) ##1 hdr_upd == $past(slot_upd_model && !rst))
+  else begin
+    failures++;
+    $error("%m: hdr_upd off the update slots");
+  end
+
+  // Queue handshakes
+  pop_needs_header :
+  assert property (@(posedge clk) disable iff (rst) issue[0] |-> !queue_empty[0])
+  else begin
+    failures++;
+    $error("%m: port 0 issued from an empty queue");
+  end
+
+  pop_needs_header1 :
+  assert property (@(posedge clk) disable iff (rst) issue[1] |-> !queue_empty[1])
+  else begin
+    failures++;
+    $error("%m: port 1 issued from an empty queue");
+  end
+
+  one_issue :
+  assert property (@(posedge clk) disable iff (rst) !(issue[0] && issue[1]))
+  else begin
+    failures++;
+    $error("%m: both ports issued in one slot");
+  end
+
+  refuse_only_on_push :
+  assert property (@(posedge clk) disable iff (rst) (queue_refused & ~cap_done) == 2'b00)
+  else begin
+    failures++;
+    $error("%m: refusal without a finished header");
+  end
+
+  no_capture_in_reset :
+  assert property (@(posedge clk) rst |-> (frame_start == 2'b00) && (cap_done == 2'b00) && (issue == 2'b00))
+  else begin
+    failures++;
+    $error("%m: capture or issue during reset");
+  end
+
+  // Statistic pulses follow their events
+  started_pulse :
+  assert property (@(posedge clk) disable iff (rst) ##1 ev_started == $past(frame_start))
+  else begin
+    failures++;
+    $error("%m: ev_started does not follow the frame starts");
+  end
+
+  accepted_pulse :
+  assert property (@(posedge clk) disable iff (rst) ev_accepted == (hdr_valid ? (2'b01 << hdr_meta[`DFC_META_PORT]) : 2'b00))
+  else begin
+    failures++;
+    $error("%m: ev_accepted does not match the issue register");
+  end
+
+  overflow_pulse :
+  assert property (@(posedge clk) disable iff (rst) ##1 ev_overflow == $past(queue_refused))
+  else begin
+    failures++;
+    $error("%m: ev_overflow does not follow the refusals");
+  end
+
+  frame_err_pulse :
+  assert property (@(posedge clk) disable iff (rst)
+      ev_frame_err == (ev_accepted & {2{hdr_meta[`DFC_META_FRAME_ERR]}}))
+  else begin
+    failures++;
+    $error("%m: ev_frame_err does not match the issued header");
+  end
+
+  // Outputs idle after a reset cycle
+  idle_after_reset :
+  assert property (@(posedge clk) $past(
+      rst
+  ) |-> !hdr_valid && !hdr_upd && !commit_switch && !active_epoch && ev_started == 2'b00 &&
+      ev_accepted == 2'b00 && ev_overflow == 2'b00 && ev_frame_err == 2'b00)
+  else begin
+    failures++;
+    $error("%m: outputs not idle after reset");
+  end
+
+  // Commit handshake
+  commit_not_rearmed :
+  assert property (@(posedge clk) disable iff (rst) commit_valid |-> !armed_model)
+  else begin
+    failures++;
+    $error("%m: commit armed twice");
+  end
+
+  epoch_changes_on_switch :
+  assert property (@(posedge clk) disable iff (rst) ##1 (active_epoch != $past(
+      active_epoch
+  )) |-> commit_switch)
+  else begin
+    failures++;
+    $error("%m: active epoch changed without commit_switch");
+  end
+
+  switch_when_armed :
+  assert property (@(posedge clk) disable iff (rst) commit_switch |-> $past(
+      armed_model
+  ) && !armed_model)
+  else begin
+    failures++;
+    $error("%m: commit_switch without an armed commit");
+  end
+
+  switch_is_pulse :
+  assert property (@(posedge clk) disable iff (rst) commit_switch |=> !commit_switch)
+  else begin
+    failures++;
+    $error("%m: commit_switch longer than one cycle");
+  end
+
+endmodule
+
+bind dfc_ingress dfc_ingress_checker u_ingress_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .time_ns      (time_ns),
+    .commit_valid (commit_valid),
+    .commit_time  (commit_time),
+    .commit_switch(commit_switch),
+    .active_epoch (active_epoch),
+    .hdr_valid    (hdr_valid),
+    .hdr_upd      (hdr_upd),
+    .hdr_data     (hdr_data),
+    .hdr_meta     (hdr_meta),
+    .ev_started   (ev_started),
+    .ev_accepted  (ev_accepted),
+    .ev_overflow  (ev_overflow),
+    .ev_frame_err (ev_frame_err),
+    .frame_start  (frame_start),
+    .cap_done     (cap_done),
+    .cap_data0    (cap_data[0]),
+    .cap_data1    (cap_data[1]),
+    .cap_meta0    (cap_meta[0]),
+    .cap_meta1    (cap_meta[1]),
+    .cap_busy     (cap_busy),
+    .cap_busy_ts0 (cap_busy_ts[0]),
+    .cap_busy_ts1 (cap_busy_ts[1]),
+    .queue_refused(queue_refused),
+    .queue_empty  (queue_empty),
+    .issue        (issue)
+);
