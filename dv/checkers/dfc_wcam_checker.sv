@@ -1,0 +1,166 @@
+// Wildcard memory checker
+
+`include "dfc_defs.vh"
+
+module dfc_wcam_checker #(
+    parameter STAGE    = 0,
+    parameter WC_RULES = 1024
+) (
+    input logic                                                         clk,
+    input logic                                                         rst,
+    input logic                                                         lookup,
+    input logic                                                         upd,
+    input logic                                                         epoch,
+    input logic [                                    `DFC_WC_KEY_W-1:0] key,
+    input logic                                                         wc_hit,
+    input logic [                                                 10:0] wc_index,
+    input logic                                                         upd_valid,
+    input logic [                                       `DFC_TGT_W-1:0] upd_target,
+    input logic [                                                  1:0] upd_stage,
+    input logic [                                    `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [                                  `DFC_UPD_ADDR_W-1:0] upd_addr,
+    input logic [                                                  1:0] upd_vis_we,
+    input logic [                                  `DFC_UPD_MASK_W-1:0] upd_mask,
+    input logic                                                         upd_ready,
+    input logic                                                         upd_rsp_valid,
+    input logic [                                   `DFC_UPD_RSP_W-1:0] upd_rsp_data,
+    input logic [                                       `DFC_TGT_W-1:0] vq_target,
+    input logic [                                                  1:0] vq_stage,
+    input logic [                                  `DFC_UPD_ADDR_W-1:0] vq_addr,
+    input logic [                              2*`DFC_WC_SEG_RULES-1:0] vq_vis,
+    input logic                                                         view_copy,
+    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map0,
+    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map1
+);
+
+  localparam SEGMENTS = WC_RULES / `DFC_WC_SEG_RULES + `DFC_WC_SPARE_SEGS;
+  localparam SEG_W = 5;
+  localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
+  localparam ROW_W = $clog2(`DFC_WC_ROWS);
+
+  wire addressed = upd_valid && upd && (upd_target == `DFC_TGT_WCAM) && (upd_stage == STAGE[1:0]);
+  wire vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE[1:0]);
+
+  // Check that a map copy is a permutation of the physical segments
+  function automatic bit is_permutation(input logic [SEGMENTS*SEG_W-1:0] map);
+    logic [SEGMENTS-1:0] seen;
+    seen = '0;
+    for (int position = 0; position < SEGMENTS; position++) begin
+      if (map[position*SEG_W+:SEG_W] >= SEGMENTS) return 1'b0;
+      seen[map[position*SEG_W+:SEG_W]] = 1'b1;
+    end
+    return &seen;
+  endfunction
+
+  // Handshake
+  a_ready_when_addressed :
+  assert property (@(posedge clk) disable iff (rst) upd_ready == addressed)
+  else $error("wcam: upd_ready %0b does not follow the addressed request", upd_ready);
+
+  a_no_lookup_in_update_slot :
+  assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
+  else $error("wcam: lookup and upd marker in the same cycle");
+
+  a_no_response :
+  assert property (@(posedge clk) disable iff (rst) !upd_rsp_valid && (upd_rsp_data == '0))
+  else $error("wcam: response driven although wcam has no read op");
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {lookup, upd, upd_valid, view_copy}
+  ))
+  else $error("wcam: unknown control input");
+
+  a_known_lookup :
+  assert property (@(posedge clk) disable iff (rst) lookup |-> !$isunknown({epoch, key}))
+  else $error("wcam: unknown epoch or key on a lookup");
+
+  // Update arguments
+  a_known_op :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_ready |-> (upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS) ||
+                    (upd_op == `DFC_UOP_WC_SEGSWAP))
+  else $error("wcam: unknown update op %0d", upd_op);
+
+  a_segment_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_ready && (upd_op != `DFC_UOP_WC_SEGSWAP) |->
+      !$isunknown(
+      {upd_addr, upd_mask, upd_vis_we}
+  ) && (upd_addr[ROW_W+:SEG_W] < SEGMENTS))
+  else $error("wcam: update segment %0d out of range", upd_addr[ROW_W+:SEG_W]);
+
+  a_swap_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP) |->
+      (upd_addr[0+:SEG_W] < SEGMENTS) && (upd_addr[SEG_W+:SEG_W] < SEGMENTS))
+  else $error("wcam: swap position out of range");
+
+  // Segment maps
+  a_map0_permutation :
+  assert property (@(posedge clk) disable iff (rst) is_permutation(map0))
+  else $error("wcam: epoch 0 segment map is not a permutation");
+
+  a_map1_permutation :
+  assert property (@(posedge clk) disable iff (rst) is_permutation(map1))
+  else $error("wcam: epoch 1 segment map is not a permutation");
+
+  // Results
+  a_hit_after_lookup :
+  assert property (@(posedge clk) disable iff (rst) wc_hit |-> $past(lookup, `DFC_WC_LAT))
+  else $error("wcam: hit without a lookup %0d cycles earlier", `DFC_WC_LAT);
+
+  a_index_in_range :
+  assert property (@(posedge clk) disable iff (rst) wc_hit |-> (wc_index[RULE_W+:SEG_W] < SEGMENTS))
+  else $error("wcam: hit index %0d outside the physical rules", wc_index);
+
+  a_index_zero_on_miss :
+  assert property (@(posedge clk) disable iff (rst) !wc_hit |-> (wc_index == '0))
+  else $error("wcam: index %0d without a hit", wc_index);
+
+  a_query_quiet :
+  assert property (@(posedge clk) disable iff (rst) !$past(vq_addressed) |-> (vq_vis == '0))
+  else $error("wcam: visibility query answered although not addressed");
+
+  c_hit :
+  cover property (@(posedge clk) disable iff (rst) wc_hit);
+
+  c_swap :
+  cover property (@(posedge clk) disable iff (rst) upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP));
+
+  c_copy_beside_row :
+  cover property (@(posedge clk) disable iff (rst)
+      view_copy && upd_ready && (upd_op == `DFC_UOP_WC_ROW));
+
+endmodule
+
+bind dfc_wcam dfc_wcam_checker #(
+    .STAGE   (STAGE),
+    .WC_RULES(WC_RULES)
+) u_dfc_wcam_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .lookup       (lookup),
+    .upd          (upd),
+    .epoch        (epoch),
+    .key          (key),
+    .wc_hit       (wc_hit),
+    .wc_index     (wc_index),
+    .upd_valid    (upd_valid),
+    .upd_target   (upd_target),
+    .upd_stage    (upd_stage),
+    .upd_op       (upd_op),
+    .upd_addr     (upd_addr),
+    .upd_vis_we   (upd_vis_we),
+    .upd_mask     (upd_mask),
+    .upd_ready    (upd_ready),
+    .upd_rsp_valid(upd_rsp_valid),
+    .upd_rsp_data (upd_rsp_data),
+    .vq_target    (vq_target),
+    .vq_stage     (vq_stage),
+    .vq_addr      (vq_addr),
+    .vq_vis       (vq_vis),
+    .view_copy    (view_copy),
+    .map0         (map0_reg),
+    .map1         (map1_reg)
+);

@@ -1,0 +1,277 @@
+// Wildcard stride-bitmap memory
+
+`include "dfc_defs.vh"
+
+module dfc_wcam #(
+    parameter STAGE    = 0,
+    parameter WC_RULES = 1024
+) (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire                           lookup,
+    input  wire                           upd,
+    input  wire                           epoch,
+    input  wire [      `DFC_WC_KEY_W-1:0] key,
+    output wire                           wc_hit,
+    output wire [                   10:0] wc_index,
+    input  wire                           upd_valid,
+    input  wire [         `DFC_TGT_W-1:0] upd_target,
+    input  wire [                    1:0] upd_stage,
+    input  wire [      `DFC_UPD_OP_W-1:0] upd_op,
+    // Address bits above the swap positions carry nothing for wcam ops
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `DFC_UPD_ADDR_W-1:0] upd_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                    1:0] upd_vis_we,
+    input  wire [                    1:0] upd_vis_val,
+    input  wire [    `DFC_UPD_MASK_W-1:0] upd_mask,
+    input  wire [    `DFC_UPD_DATA_W-1:0] upd_data,
+    output wire                           upd_ready,
+    output wire                           upd_rsp_valid,
+    output wire [     `DFC_UPD_RSP_W-1:0] upd_rsp_data,
+    input  wire [         `DFC_TGT_W-1:0] vq_target,
+    input  wire [                    1:0] vq_stage,
+    input  wire [    `DFC_UPD_ADDR_W-1:0] vq_addr,
+    output wire [2*`DFC_WC_SEG_RULES-1:0] vq_vis,
+    input  wire                           view_copy,
+    input  wire                           view_copy_epoch
+);
+
+  // Sizes
+  localparam SEG_RULES = `DFC_WC_SEG_RULES;
+  localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
+  localparam ROW_W = $clog2(`DFC_WC_ROWS);
+  localparam POSITIONS = WC_RULES / SEG_RULES;
+  localparam SEGMENTS = POSITIONS + `DFC_WC_SPARE_SEGS;
+  localparam RULES = SEGMENTS * SEG_RULES;
+  localparam SEG_W = 5;
+  localparam INDEX_W = SEG_W + RULE_W;
+  localparam POS_W = (POSITIONS > 1) ? $clog2(POSITIONS) : 1;
+  localparam [1:0] STAGE_ID = STAGE[1:0];
+  localparam [SEG_W-1:0] SEG_LIMIT = SEGMENTS[SEG_W-1:0];
+  localparam [`DFC_UPD_ADDR_W-1:0] VQ_LIMIT = SEGMENTS[`DFC_UPD_ADDR_W-1:0];
+
+  // Update address fields
+  localparam ADDR_ROW = 0;
+  localparam ADDR_SEG = ROW_W;
+  localparam ADDR_POS_A = 0;
+  localparam ADDR_POS_B = SEG_W;
+
+  // Update decode
+  wire             upd_accept;
+  wire             row_write;
+  wire             vis_write;
+  wire             seg_swap;
+  wire [SEG_W-1:0] upd_segment;
+  wire [ROW_W-1:0] upd_row;
+  wire [SEG_W-1:0] pos_a;
+  wire [SEG_W-1:0] pos_b;
+
+  assign upd_accept = upd_valid && upd && (upd_target == `DFC_TGT_WCAM) && (upd_stage == STAGE_ID);
+  assign row_write = upd_accept && (upd_op == `DFC_UOP_WC_ROW);
+  assign vis_write = upd_accept && ((upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS));
+  assign seg_swap = upd_accept && (upd_op == `DFC_UOP_WC_SEGSWAP) &&
+      (pos_a < SEG_LIMIT) && (pos_b < SEG_LIMIT);
+  assign upd_segment = upd_addr[ADDR_SEG+:SEG_W];
+  assign upd_row = upd_addr[ADDR_ROW+:ROW_W];
+  assign pos_a = upd_addr[ADDR_POS_A+:SEG_W];
+  assign pos_b = upd_addr[ADDR_POS_B+:SEG_W];
+
+  assign upd_ready = upd_accept;
+  assign upd_rsp_valid = 1'b0;
+  assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
+
+  // Lookup pipeline
+  reg                        lookup_s3_reg;
+  reg                        epoch_s3_reg;
+  reg                        lookup_s4_reg;
+  reg  [POSITIONS*SEG_W-1:0] map_s4_reg;
+  reg                        wc_hit_reg;
+  reg  [        INDEX_W-1:0] wc_index_reg;
+
+  // Visibility and segment maps
+  reg  [          RULES-1:0] vis0_reg;
+  reg  [          RULES-1:0] vis1_reg;
+  reg  [          RULES-1:0] vis0_next;
+  reg  [          RULES-1:0] vis1_next;
+  reg  [ SEGMENTS*SEG_W-1:0] map0_reg;
+  reg  [ SEGMENTS*SEG_W-1:0] map1_reg;
+  reg  [ SEGMENTS*SEG_W-1:0] map0_next;
+  reg  [ SEGMENTS*SEG_W-1:0] map1_next;
+  reg  [ SEGMENTS*SEG_W-1:0] map_identity;
+  reg  [          RULES-1:0] vis_mask;
+  reg  [          SEG_W-1:0] entry_a;
+  reg  [          SEG_W-1:0] entry_b;
+
+  // Segment columns
+  wire [          RULES-1:0] vis_view;
+  wire [       SEGMENTS-1:0] seg_hit;
+  wire [     (1<<SEG_W)-1:0] seg_hit_any;
+  wire [SEGMENTS*RULE_W-1:0] seg_rule;
+
+  assign vis_view = epoch_s3_reg ? vis1_reg : vis0_reg;
+  assign seg_hit_any = {{((1 << SEG_W) - SEGMENTS) {1'b0}}, seg_hit};
+
+  genvar segment;
+  generate
+    for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
+      dfc_wcam_segment u_segment (
+          .clk      (clk),
+          .lookup   (lookup),
+          .key      (key),
+          .row_write(row_write && (upd_segment == segment)),
+          .row      (upd_row),
+          .row_data (upd_data),
+          .rule_mask(upd_mask),
+          .visible  (vis_view[segment*SEG_RULES+:SEG_RULES]),
+          .seg_hit  (seg_hit[segment]),
+          .seg_rule (seg_rule[segment*RULE_W+:RULE_W])
+      );
+    end
+  endgenerate
+
+  // Select each position's segment result
+  reg     [      (1<<POS_W)-1:0] pos_hit;
+  reg     [POSITIONS*RULE_W-1:0] pos_rule;
+  wire                           pos_found;
+  wire    [           POS_W-1:0] pos_win;
+  wire    [           SEG_W-1:0] win_segment;
+  wire    [          RULE_W-1:0] win_rule;
+
+  integer                        p;
+  always @* begin
+    pos_hit  = {(1 << POS_W) {1'b0}};
+    pos_rule = {(POSITIONS * RULE_W) {1'b0}};
+    for (p = 0; p < POSITIONS; p = p + 1) begin
+      pos_hit[p] = seg_hit_any[map_s4_reg[p*SEG_W+:SEG_W]];
+      pos_rule[p*RULE_W+:RULE_W] = seg_rule[map_s4_reg[p*SEG_W+:SEG_W]*RULE_W+:RULE_W];
+    end
+  end
+
+  dfc_wcam_lowest #(
+      .INDEX_W(POS_W)
+  ) u_position (
+      .bits (pos_hit),
+      .found(pos_found),
+      .index(pos_win)
+  );
+
+  assign win_segment = map_s4_reg[pos_win*SEG_W+:SEG_W];
+  assign win_rule = pos_rule[pos_win*RULE_W+:RULE_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lookup_s3_reg <= 1'b0;
+      lookup_s4_reg <= 1'b0;
+      wc_hit_reg    <= 1'b0;
+      wc_index_reg  <= {INDEX_W{1'b0}};
+    end else begin
+      lookup_s3_reg <= lookup;
+      lookup_s4_reg <= lookup_s3_reg;
+      wc_hit_reg    <= lookup_s4_reg && pos_found;
+      wc_index_reg  <= (lookup_s4_reg && pos_found) ? {win_segment, win_rule} : {INDEX_W{1'b0}};
+    end
+  end
+
+  // Capture the header's map in cycle 3, because a swap in the slot right
+  // behind it lands before cycle 4
+  always @(posedge clk) begin
+    epoch_s3_reg <= epoch;
+    map_s4_reg   <= epoch_s3_reg ? map1_reg[POSITIONS*SEG_W-1:0] : map0_reg[POSITIONS*SEG_W-1:0];
+  end
+
+  assign wc_hit   = wc_hit_reg;
+  assign wc_index = wc_index_reg;
+
+  // Expand the rule mask over the addressed segment
+  integer s;
+  always @* begin
+    map_identity = {(SEGMENTS * SEG_W) {1'b0}};
+    vis_mask = {RULES{1'b0}};
+    for (s = 0; s < SEGMENTS; s = s + 1) begin
+      map_identity[s*SEG_W+:SEG_W] = s[SEG_W-1:0];
+      if (vis_write && (upd_segment == s[SEG_W-1:0])) begin
+        vis_mask[s*SEG_RULES+:SEG_RULES] = upd_mask;
+      end
+    end
+  end
+
+  // View copy first, then the update on top of it
+  always @* begin
+    vis0_next = vis0_reg;
+    vis1_next = vis1_reg;
+    map0_next = map0_reg;
+    map1_next = map1_reg;
+
+    if (view_copy) begin
+      if (view_copy_epoch) begin
+        vis0_next = vis1_reg;
+        map0_next = map1_reg;
+      end else begin
+        vis1_next = vis0_reg;
+        map1_next = map0_reg;
+      end
+    end
+
+    if (upd_vis_we[0]) begin
+      vis0_next = (vis0_next & ~vis_mask) | ({RULES{upd_vis_val[0]}} & vis_mask);
+    end
+    if (upd_vis_we[1]) begin
+      vis1_next = (vis1_next & ~vis_mask) | ({RULES{upd_vis_val[1]}} & vis_mask);
+    end
+
+    entry_a = map0_next[pos_a*SEG_W+:SEG_W];
+    entry_b = map0_next[pos_b*SEG_W+:SEG_W];
+    if (seg_swap && upd_vis_we[0]) begin
+      map0_next[pos_a*SEG_W+:SEG_W] = entry_b;
+      map0_next[pos_b*SEG_W+:SEG_W] = entry_a;
+    end
+
+    entry_a = map1_next[pos_a*SEG_W+:SEG_W];
+    entry_b = map1_next[pos_b*SEG_W+:SEG_W];
+    if (seg_swap && upd_vis_we[1]) begin
+      map1_next[pos_a*SEG_W+:SEG_W] = entry_b;
+      map1_next[pos_b*SEG_W+:SEG_W] = entry_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vis0_reg <= {RULES{1'b0}};
+      vis1_reg <= {RULES{1'b0}};
+      map0_reg <= map_identity;
+      map1_reg <= map_identity;
+    end else begin
+      vis0_reg <= vis0_next;
+      vis1_reg <= vis1_next;
+      map0_reg <= map0_next;
+      map1_reg <= map1_next;
+    end
+  end
+
+  // Visibility query
+  reg                       vq_addressed;
+  reg     [2*SEG_RULES-1:0] vq_pairs;
+  reg     [2*SEG_RULES-1:0] vq_vis_reg;
+  integer                   r;
+
+  always @* begin
+    vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE_ID) && (vq_addr < VQ_LIMIT);
+    vq_pairs = {(2 * SEG_RULES) {1'b0}};
+    for (r = 0; r < SEG_RULES; r = r + 1) begin
+      vq_pairs[2*r]   = vis0_reg[vq_addr[SEG_W-1:0]*SEG_RULES+r];
+      vq_pairs[2*r+1] = vis1_reg[vq_addr[SEG_W-1:0]*SEG_RULES+r];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vq_vis_reg <= {(2 * SEG_RULES) {1'b0}};
+    end else begin
+      vq_vis_reg <= vq_addressed ? vq_pairs : {(2 * SEG_RULES) {1'b0}};
+    end
+  end
+
+  assign vq_vis = vq_vis_reg;
+
+endmodule
