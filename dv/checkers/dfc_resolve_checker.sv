@@ -1,0 +1,166 @@
+// Resolve checker
+
+`include "dfc_defs.vh"
+
+module dfc_resolve_checker #(
+    parameter int STAGE = 0
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                 lookup,
+    input logic                 upd,
+    input logic [`DFC_LS_W-1:0] ls,
+    input logic [`DFC_LS_W-1:0] out_ls,
+
+    input logic                       upd_valid,
+    input logic [     `DFC_TGT_W-1:0] upd_target,
+    input logic [                1:0] upd_stage,
+    input logic [  `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [`DFC_UPD_ADDR_W-1:0] upd_addr,
+    input logic                       upd_ready,
+    input logic                       upd_rsp_valid,
+    input logic [ `DFC_UPD_RSP_W-1:0] upd_rsp_data,
+    input logic                       view_copy,
+
+    input logic                  req_valid,
+    input logic                  write_actions,
+    input logic                  write_default,
+    input logic                  ram_lookup,
+    input logic [`DFC_ACT_W-1:0] defaults     [2*`DFC_GROUPS]
+);
+
+  localparam int LAT = `DFC_RSV_LAT;
+  localparam int GROUPS = `DFC_GROUPS;
+
+  int failures = 0;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Input history, cleared by reset
+  logic [LAT-1:0] lookup_history;
+  logic [LAT-1:0] known_history;
+  logic           ready_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lookup_history <= '0;
+      known_history  <= '0;
+      ready_last     <= 1'b0;
+    end else begin
+      lookup_history <= {lookup_history[LAT-2:0], lookup};
+      known_history  <= {known_history[LAT-2:0], 1'b1};
+      ready_last     <= upd_ready;
+    end
+  end
+
+  // Slot markers
+  lookup_upd_exclusive :
+  assert property (!(lookup && upd))
+  else begin
+    failures++;
+    $error("%m: lookup and upd set together at the input");
+  end
+
+  // Update handshake
+  ready_only_at_marker :
+  assert property (upd_ready == (upd_valid && upd_target == `DFC_TGT_RESOLVE &&
+                                 upd_stage == STAGE[1:0] && upd))
+  else begin
+    failures++;
+    $error("%m: upd_ready %0b with valid %0b target %0d stage %0d marker %0b", upd_ready,
+           upd_valid, upd_target, upd_stage, upd);
+  end
+
+  request_follows_ready :
+  assert property (req_valid == ready_last)
+  else begin
+    failures++;
+    $error("%m: request not carried one cycle behind the handshake");
+  end
+
+  action_write_aligned :
+  assert property (upd_ready && upd_op == `DFC_UOP_ACT_WRITE |-> upd_addr[1:0] == 2'b00)
+  else begin
+    failures++;
+    $error("%m: ACT_WRITE index %0d is not a multiple of 4", upd_addr[10:0]);
+  end
+
+  no_response :
+  assert property (!upd_rsp_valid && upd_rsp_data == '0)
+  else begin
+    failures++;
+    $error("%m: response driven by a unit without read ops");
+  end
+
+  // The action RAM port is free in the update slot
+  write_in_free_slot :
+  assert property (write_actions |-> !ram_lookup)
+  else begin
+    failures++;
+    $error("%m: action write met a lookup at the RAM");
+  end
+
+  // Fixed latency, and headers without a lookup pass unchanged
+  pass_through :
+  assert property (known_history[LAT-1] && !lookup_history[LAT-1] |-> out_ls == $past(ls, LAT))
+  else begin
+    failures++;
+    $error("%m: lookup state changed for a header not looked up here");
+  end
+
+  // A drop is terminal
+  drop_ends_lookups :
+  assert property (lookup_history[LAT-1] && out_ls[`DFC_LS_FATE+:2] == `DFC_FATE_DROP |->
+                   !out_ls[`DFC_LS_ACTIVE])
+  else begin
+    failures++;
+    $error("%m: header still active after a drop");
+  end
+
+  // Defaults
+  empty_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> defaults == '{default: '0})
+  else begin
+    failures++;
+    $error("%m: a group default is not 0 right after reset");
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_copy
+    view_copy_default :
+    assert property (view_copy && !write_default |=> defaults[g] == defaults[GROUPS+g])
+    else begin
+      failures++;
+      $error("%m: default copies of group %0d differ after a view copy", g);
+    end
+  end
+
+endmodule
+
+bind dfc_resolve dfc_resolve_checker #(
+    .STAGE(STAGE)
+) u_resolve_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .lookup       (lookup),
+    .upd          (upd),
+    .ls           (ls),
+    .out_ls       (out_ls),
+    .upd_valid    (upd_valid),
+    .upd_target   (upd_target),
+    .upd_stage    (upd_stage),
+    .upd_op       (upd_op),
+    .upd_addr     (upd_addr),
+    .upd_ready    (upd_ready),
+    .upd_rsp_valid(upd_rsp_valid),
+    .upd_rsp_data (upd_rsp_data),
+    .view_copy    (view_copy),
+    .req_valid    (req_valid_reg),
+    .write_actions(write_actions),
+    .write_default(write_default),
+    .ram_lookup   (lookup_1_reg),
+    .defaults     (default_reg)
+);
