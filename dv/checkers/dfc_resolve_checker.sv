@@ -122,8 +122,17 @@ module dfc_resolve_checker #(
   end
 
   // Defaults
+  logic defaults_zero;
+
+  always_comb begin
+    defaults_zero = 1'b1;
+    for (int g = 0; g < 2 * GROUPS; g++) begin
+      if (defaults[g] != '0) defaults_zero = 1'b0;
+    end
+  end
+
   empty_after_reset :
-  assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> defaults == '{default: '0})
+  assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> defaults_zero)
   else begin
     failures++;
     $error("%m: a group default is not 0 right after reset");
