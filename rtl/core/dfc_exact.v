@@ -1,0 +1,422 @@
+// Exact-match cuckoo table
+
+`include "dfc_defs.vh"
+
+module dfc_exact #(
+    parameter STAGE      = 0,
+    parameter EX_BUCKETS = 1024
+) (
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire                               lookup,
+    input  wire                               upd,
+    input  wire                               epoch,
+    input  wire [          `DFC_EX_KEY_W-1:0] key,
+    output wire                               ex_hit,
+    output wire [             `DFC_ACT_W-1:0] ex_action,
+    input  wire                               upd_valid,
+    input  wire [             `DFC_TGT_W-1:0] upd_target,
+    input  wire [                        1:0] upd_stage,
+    input  wire [          `DFC_UPD_OP_W-1:0] upd_op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The bus is shared by all units, and this one uses only the low bits
+    input  wire [        `DFC_UPD_ADDR_W-1:0] upd_addr,
+    input  wire [                        1:0] upd_vis_we,
+    input  wire [                        1:0] upd_vis_val,
+    input  wire [        `DFC_UPD_DATA_W-1:0] upd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                               upd_ready,
+    output wire                               upd_rsp_valid,
+    output wire [         `DFC_UPD_RSP_W-1:0] upd_rsp_data,
+    input  wire                               view_copy,
+    input  wire                               view_copy_epoch,
+    output wire [$clog2(`DFC_EX_STASH+1)-1:0] stash_count
+);
+
+  localparam INDEX_W = $clog2(EX_BUCKETS);
+  localparam WAYS = `DFC_EX_WAYS;
+  localparam WAY_W = $clog2(WAYS);
+  localparam STASH = `DFC_EX_STASH;
+  localparam STASH_INDEX_W = $clog2(STASH);
+  localparam KEY_W = `DFC_EX_KEY_W;
+  localparam ENTRY_W = `DFC_EXE_W;
+  localparam ACT_W = `DFC_ACT_W;
+  localparam WORD_W = WAYS * ENTRY_W;
+  localparam TABLE_VIS_W = 2 * WAYS;
+  localparam STASH_VIS_W = 2 * STASH;
+  localparam CANDIDATES = 2 * WAYS + 1;
+  localparam [1:0] STAGE_ID = STAGE[1:0];
+
+  // Update address fields
+  localparam ADDR_TABLE = 15;
+  localparam ADDR_WAY = 13;
+
+  // Response layouts
+  localparam BKT_W = `DFC_EXR_BKT1 - `DFC_EXR_BKT0;
+  localparam SEARCH_W = `DFC_EXR_STASH_FREE + STASH;
+  localparam AUX_W = ENTRY_W + 2;
+
+  localparam [31:0] CRC32_POLY = 32'hEDB88320;
+  localparam [31:0] CRC32C_POLY = 32'h82F63B78;
+
+  // Accept the request under the update marker
+  wire op_accept = !rst && upd && upd_valid && upd_target == `DFC_TGT_EXACT &&
+      upd_stage == STAGE_ID;
+
+  assign upd_ready = op_accept;
+
+  // Hash the lookup key, or the search key in the update slot
+  wire [  KEY_W-1:0] hash_key = upd ? upd_data[KEY_W-1:0] : key;
+  wire [INDEX_W-1:0] hash_index0;
+  wire [INDEX_W-1:0] hash_index1;
+
+  dfc_crc #(
+      .POLY   (CRC32_POLY),
+      .INDEX_W(INDEX_W)
+  ) u_crc32 (
+      .key  (hash_key),
+      .index(hash_index0)
+  );
+
+  dfc_crc #(
+      .POLY   (CRC32C_POLY),
+      .INDEX_W(INDEX_W)
+  ) u_crc32c (
+      .key  (hash_key),
+      .index(hash_index1)
+  );
+
+  // Stage 3 registers
+  reg                     s3_lookup_reg;
+  reg                     s3_op_valid_reg;
+  reg                     s3_epoch_reg;
+  reg [        KEY_W-1:0] s3_key_reg;
+  reg [      INDEX_W-1:0] s3_index0_reg;
+  reg [      INDEX_W-1:0] s3_index1_reg;
+  reg [`DFC_UPD_OP_W-1:0] s3_op_reg;
+  reg                     s3_table_reg;
+  reg [        WAY_W-1:0] s3_way_reg;
+  reg [      INDEX_W-1:0] s3_bucket_reg;
+  reg [              1:0] s3_vis_we_reg;
+  reg [              1:0] s3_vis_val_reg;
+  reg [ENTRY_W-KEY_W-1:0] s3_entry_top_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s3_lookup_reg   <= 1'b0;
+      s3_op_valid_reg <= 1'b0;
+    end else begin
+      s3_lookup_reg   <= lookup;
+      s3_op_valid_reg <= op_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_epoch_reg     <= epoch;
+    s3_key_reg       <= hash_key;
+    s3_index0_reg    <= hash_index0;
+    s3_index1_reg    <= hash_index1;
+    s3_op_reg        <= upd_op;
+    s3_table_reg     <= upd_addr[ADDR_TABLE];
+    s3_way_reg       <= upd_addr[ADDR_WAY+:WAY_W];
+    s3_bucket_reg    <= upd_addr[INDEX_W-1:0];
+    s3_vis_we_reg    <= upd_vis_we;
+    s3_vis_val_reg   <= upd_vis_val;
+    s3_entry_top_reg <= upd_data[ENTRY_W-1:KEY_W];
+  end
+
+  // Decode the update op
+  wire                     op_search = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_SEARCH;
+  wire                     op_read = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_READ;
+  wire                     op_write = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_WRITE;
+  wire                     op_vis = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_VIS;
+  wire                     op_stash_write = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_STASH_WR;
+  wire                     op_stash_vis = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_STASH_VIS;
+  wire                     op_stash_read = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_STASH_RD;
+  wire                     op_bucket = op_read || op_write || op_vis;
+
+  wire [      ENTRY_W-1:0] op_entry = {s3_entry_top_reg, s3_key_reg};
+
+  // The stash entry number shares the low address bits with the bucket
+  wire [STASH_INDEX_W-1:0] op_stash_index = s3_bucket_reg[STASH_INDEX_W-1:0];
+
+  // Stage 4 registers
+  reg                      s4_lookup_reg;
+  reg                      s4_search_reg;
+  reg                      s4_read_reg;
+  reg                      s4_stash_read_reg;
+  reg                      s4_epoch_reg;
+  reg                      s4_table_reg;
+  reg  [        KEY_W-1:0] s4_key_reg;
+  reg  [      INDEX_W-1:0] s4_index0_reg;
+  reg  [      INDEX_W-1:0] s4_index1_reg;
+  reg  [STASH_INDEX_W-1:0] s4_stash_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s4_lookup_reg     <= 1'b0;
+      s4_search_reg     <= 1'b0;
+      s4_read_reg       <= 1'b0;
+      s4_stash_read_reg <= 1'b0;
+    end else begin
+      s4_lookup_reg     <= s3_lookup_reg;
+      s4_search_reg     <= op_search;
+      s4_read_reg       <= op_read;
+      s4_stash_read_reg <= op_stash_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_epoch_reg       <= s3_epoch_reg;
+    s4_table_reg       <= s3_table_reg;
+    s4_key_reg         <= s3_key_reg;
+    s4_index0_reg      <= s3_index0_reg;
+    s4_index1_reg      <= s3_index1_reg;
+    s4_stash_index_reg <= op_stash_index;
+  end
+
+  // Tables
+  wire [       WAYS-1:0] table0_equal;
+  wire [       WAYS-1:0] table1_equal;
+  wire [TABLE_VIS_W-1:0] table0_vis;
+  wire [TABLE_VIS_W-1:0] table1_vis;
+  wire [     WORD_W-1:0] table0_word;
+  wire [     WORD_W-1:0] table1_word;
+  wire [     WORD_W-1:0] table0_latch;
+  wire [     WORD_W-1:0] table1_latch;
+
+  dfc_exact_table #(
+      .BUCKETS(EX_BUCKETS)
+  ) u_table0 (
+      .clk            (clk),
+      .rst            (rst),
+      .read_en        (s3_lookup_reg || op_search || (op_read && !s3_table_reg)),
+      .write_en       (op_write && !s3_table_reg),
+      .vis_write_en   ((op_write || op_vis) && !s3_table_reg),
+      .index          (op_bucket ? s3_bucket_reg : s3_index0_reg),
+      .way            (s3_way_reg),
+      .entry          (op_entry),
+      .vis_we         (s3_vis_we_reg),
+      .vis_val        (s3_vis_val_reg),
+      .view_copy      (view_copy),
+      .view_copy_epoch(view_copy_epoch),
+      .latch_load     (s4_search_reg || (s4_read_reg && !s4_table_reg)),
+      .key            (s4_key_reg),
+      .way_equal      (table0_equal),
+      .way_vis        (table0_vis),
+      .word           (table0_word),
+      .latch_word     (table0_latch)
+  );
+
+  dfc_exact_table #(
+      .BUCKETS(EX_BUCKETS)
+  ) u_table1 (
+      .clk            (clk),
+      .rst            (rst),
+      .read_en        (s3_lookup_reg || op_search || (op_read && s3_table_reg)),
+      .write_en       (op_write && s3_table_reg),
+      .vis_write_en   ((op_write || op_vis) && s3_table_reg),
+      .index          (op_bucket ? s3_bucket_reg : s3_index1_reg),
+      .way            (s3_way_reg),
+      .entry          (op_entry),
+      .vis_we         (s3_vis_we_reg),
+      .vis_val        (s3_vis_val_reg),
+      .view_copy      (view_copy),
+      .view_copy_epoch(view_copy_epoch),
+      .latch_load     (s4_search_reg || (s4_read_reg && s4_table_reg)),
+      .key            (s4_key_reg),
+      .way_equal      (table1_equal),
+      .way_vis        (table1_vis),
+      .word           (table1_word),
+      .latch_word     (table1_latch)
+  );
+
+  // Stash
+  wire [        STASH-1:0] stash_equal;
+  wire [  STASH_VIS_W-1:0] stash_vis;
+  wire [STASH*ENTRY_W-1:0] stash_entries;
+
+  dfc_exact_stash u_stash (
+      .clk            (clk),
+      .rst            (rst),
+      .key            (s3_key_reg),
+      .write_en       (op_stash_write),
+      .vis_write_en   (op_stash_write || op_stash_vis),
+      .index          (op_stash_index),
+      .entry          (op_entry),
+      .vis_we         (s3_vis_we_reg),
+      .vis_val        (s3_vis_val_reg),
+      .view_copy      (view_copy),
+      .view_copy_epoch(view_copy_epoch),
+      .key_equal      (stash_equal),
+      .vis            (stash_vis),
+      .entries        (stash_entries),
+      .count          (stash_count)
+  );
+
+  // Match ways and stash entries visible in the header epoch
+  reg     [2*WAYS-1:0] way_match;
+  reg     [ STASH-1:0] stash_match;
+  reg     [ STASH-1:0] stash_first;
+  reg     [ ACT_W-1:0] stash_action;
+  integer              i;
+
+  always @* begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      way_match[i] = s4_lookup_reg && table0_equal[i] && table0_vis[2*i+s4_epoch_reg];
+      way_match[WAYS+i] = s4_lookup_reg && table1_equal[i] && table1_vis[2*i+s4_epoch_reg];
+    end
+    for (i = 0; i < STASH; i = i + 1) begin
+      stash_match[i] = s4_lookup_reg && stash_equal[i] && stash_vis[2*i+s4_epoch_reg];
+    end
+  end
+
+  // Pick the lowest matching stash entry
+  always @* begin
+    stash_first  = stash_match & (~stash_match + 1'b1);
+    stash_action = {ACT_W{1'b0}};
+    for (i = 0; i < STASH; i = i + 1) begin
+      stash_action = stash_action |
+          ({ACT_W{stash_first[i]}} & stash_entries[i*ENTRY_W+`DFC_EXE_ACT+:ACT_W]);
+    end
+  end
+
+  // Stage 5 registers
+  reg [      2*WAYS-1:0] s5_way_match_reg;
+  reg [2*WAYS*ACT_W-1:0] s5_way_action_reg;
+  reg                    s5_stash_hit_reg;
+  reg [       ACT_W-1:0] s5_stash_action_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s5_way_match_reg <= {2 * WAYS{1'b0}};
+      s5_stash_hit_reg <= 1'b0;
+    end else begin
+      s5_way_match_reg <= way_match;
+      s5_stash_hit_reg <= |stash_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < WAYS; i = i + 1) begin
+      s5_way_action_reg[i*ACT_W+:ACT_W] <= table0_word[i*ENTRY_W+`DFC_EXE_ACT+:ACT_W];
+      s5_way_action_reg[(WAYS+i)*ACT_W+:ACT_W] <= table1_word[i*ENTRY_W+`DFC_EXE_ACT+:ACT_W];
+    end
+    s5_stash_action_reg <= stash_action;
+  end
+
+  // Select table 0 ways, then table 1 ways, then the stash
+  wire [      CANDIDATES-1:0] candidate = {s5_stash_hit_reg, s5_way_match_reg};
+  wire [      CANDIDATES-1:0] candidate_first = candidate & (~candidate + 1'b1);
+  wire [CANDIDATES*ACT_W-1:0] candidate_action = {s5_stash_action_reg, s5_way_action_reg};
+  reg  [           ACT_W-1:0] select_action;
+
+  always @* begin
+    select_action = {ACT_W{1'b0}};
+    for (i = 0; i < CANDIDATES; i = i + 1) begin
+      select_action = select_action |
+          ({ACT_W{candidate_first[i]}} & candidate_action[i*ACT_W+:ACT_W]);
+    end
+  end
+
+  // Stage 6 and output registers
+  reg             s6_hit_reg;
+  reg [ACT_W-1:0] s6_action_reg;
+  reg             s7_hit_reg;
+  reg [ACT_W-1:0] s7_action_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s6_hit_reg    <= 1'b0;
+      s6_action_reg <= {ACT_W{1'b0}};
+      s7_hit_reg    <= 1'b0;
+      s7_action_reg <= {ACT_W{1'b0}};
+    end else begin
+      s6_hit_reg    <= |candidate;
+      s6_action_reg <= select_action;
+      s7_hit_reg    <= s6_hit_reg;
+      s7_action_reg <= s6_action_reg;
+    end
+  end
+
+  assign ex_hit    = s7_hit_reg;
+  assign ex_action = s7_action_reg;
+
+  // Search response fields
+  reg [SEARCH_W-1:0] search_fields;
+
+  always @* begin
+    search_fields = {SEARCH_W{1'b0}};
+    search_fields[`DFC_EXR_HIT+:2*WAYS] = {table1_equal, table0_equal};
+    search_fields[`DFC_EXR_HIT_VIS+:2*TABLE_VIS_W] = {table1_vis, table0_vis};
+    for (i = 0; i < WAYS; i = i + 1) begin
+      search_fields[`DFC_EXR_FREE+i] = ~|table0_vis[2*i+:2];
+      search_fields[`DFC_EXR_FREE+WAYS+i] = ~|table1_vis[2*i+:2];
+    end
+    search_fields[`DFC_EXR_BKT0+:BKT_W] = {{(BKT_W - INDEX_W) {1'b0}}, s4_index0_reg};
+    search_fields[`DFC_EXR_BKT1+:BKT_W] = {{(BKT_W - INDEX_W) {1'b0}}, s4_index1_reg};
+    search_fields[`DFC_EXR_STASH_HIT+:STASH] = stash_equal;
+    search_fields[`DFC_EXR_STASH_VIS+:STASH_VIS_W] = stash_vis;
+    for (i = 0; i < STASH; i = i + 1) begin
+      search_fields[`DFC_EXR_STASH_FREE+i] = ~|stash_vis[2*i+:2];
+    end
+  end
+
+  // Hold the short part of a response until the marker leaves
+  reg [AUX_W-1:0] rsp_aux_reg;
+
+  always @(posedge clk) begin
+    if (s4_search_reg) begin
+      rsp_aux_reg <= {{(AUX_W - SEARCH_W) {1'b0}}, search_fields};
+    end else if (s4_read_reg) begin
+      rsp_aux_reg <= {{(AUX_W - TABLE_VIS_W) {1'b0}}, s4_table_reg ? table1_vis : table0_vis};
+    end else if (s4_stash_read_reg) begin
+      rsp_aux_reg <= {
+        stash_vis[2*s4_stash_index_reg+:2], stash_entries[s4_stash_index_reg*ENTRY_W+:ENTRY_W]
+      };
+    end
+  end
+
+  // Response markers
+  reg [2:0] s5_rsp_reg;
+  reg [2:0] s6_rsp_reg;
+  reg [2:0] s7_rsp_reg;
+  reg       s5_table_reg;
+  reg       s6_table_reg;
+  reg       s7_table_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s5_rsp_reg <= 3'b000;
+      s6_rsp_reg <= 3'b000;
+      s7_rsp_reg <= 3'b000;
+    end else begin
+      s5_rsp_reg <= {s4_stash_read_reg, s4_read_reg, s4_search_reg};
+      s6_rsp_reg <= s5_rsp_reg;
+      s7_rsp_reg <= s6_rsp_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s5_table_reg <= s4_table_reg;
+    s6_table_reg <= s5_table_reg;
+    s7_table_reg <= s6_table_reg;
+  end
+
+  // Give the response, 0 when not addressed
+  localparam RSP_SEARCH = 0;
+  localparam RSP_READ = 1;
+  localparam RSP_STASH = 2;
+
+  wire [WORD_W-1:0] read_word = s7_table_reg ? table1_latch : table0_latch;
+
+  assign upd_rsp_valid = |s7_rsp_reg;
+  assign upd_rsp_data =
+      ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_SEARCH]}} &
+       {{(`DFC_UPD_RSP_W - SEARCH_W) {1'b0}}, rsp_aux_reg[SEARCH_W-1:0]}) |
+      ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_READ]}} &
+       {{(`DFC_UPD_RSP_W - WORD_W - TABLE_VIS_W) {1'b0}}, rsp_aux_reg[TABLE_VIS_W-1:0], read_word}) |
+      ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_STASH]}} &
+       {{(`DFC_UPD_RSP_W - AUX_W) {1'b0}}, rsp_aux_reg});
+
+endmodule
