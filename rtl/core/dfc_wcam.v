@@ -46,6 +46,8 @@ module dfc_wcam #(
   localparam RULES = SEGMENTS * SEG_RULES;
   localparam SEG_W = 5;
   localparam INDEX_W = SEG_W + RULE_W;
+  localparam SEG_SPACE = 1 << SEG_W;
+  localparam PAD_SEGS = SEG_SPACE - SEGMENTS;
   localparam POS_W = (POSITIONS > 1) ? $clog2(POSITIONS) : 1;
   localparam [1:0] STAGE_ID = STAGE[1:0];
   localparam [SEG_W-1:0] SEG_LIMIT = SEGMENTS[SEG_W-1:0];
@@ -82,35 +84,40 @@ module dfc_wcam #(
   assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
 
   // Lookup pipeline
-  reg                        lookup_s3_reg;
-  reg                        epoch_s3_reg;
-  reg                        lookup_s4_reg;
-  reg  [POSITIONS*SEG_W-1:0] map_s4_reg;
-  reg                        wc_hit_reg;
-  reg  [        INDEX_W-1:0] wc_index_reg;
+  reg                         lookup_s3_reg;
+  reg                         epoch_s3_reg;
+  reg                         lookup_s4_reg;
+  reg  [ POSITIONS*SEG_W-1:0] map_s4_reg;
+  reg                         wc_hit_reg;
+  reg  [         INDEX_W-1:0] wc_index_reg;
 
   // Visibility and segment maps
-  reg  [          RULES-1:0] vis0_reg;
-  reg  [          RULES-1:0] vis1_reg;
-  reg  [          RULES-1:0] vis0_next;
-  reg  [          RULES-1:0] vis1_next;
-  reg  [ SEGMENTS*SEG_W-1:0] map0_reg;
-  reg  [ SEGMENTS*SEG_W-1:0] map1_reg;
-  reg  [ SEGMENTS*SEG_W-1:0] map0_next;
-  reg  [ SEGMENTS*SEG_W-1:0] map1_next;
-  reg  [ SEGMENTS*SEG_W-1:0] map_identity;
-  reg  [          RULES-1:0] vis_mask;
-  reg  [          SEG_W-1:0] entry_a;
-  reg  [          SEG_W-1:0] entry_b;
+  reg  [           RULES-1:0] vis0_reg;
+  reg  [           RULES-1:0] vis1_reg;
+  reg  [           RULES-1:0] vis0_next;
+  reg  [           RULES-1:0] vis1_next;
+  reg  [  SEGMENTS*SEG_W-1:0] map0_reg;
+  reg  [  SEGMENTS*SEG_W-1:0] map1_reg;
+  reg  [  SEGMENTS*SEG_W-1:0] map0_next;
+  reg  [  SEGMENTS*SEG_W-1:0] map1_next;
+  reg  [  SEGMENTS*SEG_W-1:0] map_identity;
+  reg  [           RULES-1:0] vis_mask;
+  reg  [           SEG_W-1:0] entry_a;
+  reg  [           SEG_W-1:0] entry_b;
+  reg  [ SEG_SPACE*SEG_W-1:0] map_read;
 
   // Segment columns
-  wire [          RULES-1:0] vis_view;
-  wire [       SEGMENTS-1:0] seg_hit;
-  wire [     (1<<SEG_W)-1:0] seg_hit_any;
-  wire [SEGMENTS*RULE_W-1:0] seg_rule;
+  wire [           RULES-1:0] vis_view;
+  wire [        SEGMENTS-1:0] seg_hit;
+  wire [       SEG_SPACE-1:0] seg_hit_any;
+  wire [SEG_SPACE*RULE_W-1:0] seg_rule_any;
+  wire [ SEGMENTS*RULE_W-1:0] seg_rule;
 
   assign vis_view = epoch_s3_reg ? vis1_reg : vis0_reg;
-  assign seg_hit_any = {{((1 << SEG_W) - SEGMENTS) {1'b0}}, seg_hit};
+
+  // Pad to every 5-bit segment number so that no read runs off the end
+  assign seg_hit_any = {{PAD_SEGS{1'b0}}, seg_hit};
+  assign seg_rule_any = {{(PAD_SEGS * RULE_W) {1'b0}}, seg_rule};
 
   genvar segment;
   generate
@@ -144,7 +151,7 @@ module dfc_wcam #(
     pos_rule = {(POSITIONS * RULE_W) {1'b0}};
     for (p = 0; p < POSITIONS; p = p + 1) begin
       pos_hit[p] = seg_hit_any[map_s4_reg[p*SEG_W+:SEG_W]];
-      pos_rule[p*RULE_W+:RULE_W] = seg_rule[map_s4_reg[p*SEG_W+:SEG_W]*RULE_W+:RULE_W];
+      pos_rule[p*RULE_W+:RULE_W] = seg_rule_any[map_s4_reg[p*SEG_W+:SEG_W]*RULE_W+:RULE_W];
     end
   end
 
@@ -220,15 +227,17 @@ module dfc_wcam #(
       vis1_next = (vis1_next & ~vis_mask) | ({RULES{upd_vis_val[1]}} & vis_mask);
     end
 
-    entry_a = map0_next[pos_a*SEG_W+:SEG_W];
-    entry_b = map0_next[pos_b*SEG_W+:SEG_W];
+    map_read = {{(PAD_SEGS * SEG_W) {1'b0}}, map0_next};
+    entry_a  = map_read[pos_a*SEG_W+:SEG_W];
+    entry_b  = map_read[pos_b*SEG_W+:SEG_W];
     if (seg_swap && upd_vis_we[0]) begin
       map0_next[pos_a*SEG_W+:SEG_W] = entry_b;
       map0_next[pos_b*SEG_W+:SEG_W] = entry_a;
     end
 
-    entry_a = map1_next[pos_a*SEG_W+:SEG_W];
-    entry_b = map1_next[pos_b*SEG_W+:SEG_W];
+    map_read = {{(PAD_SEGS * SEG_W) {1'b0}}, map1_next};
+    entry_a  = map_read[pos_a*SEG_W+:SEG_W];
+    entry_b  = map_read[pos_b*SEG_W+:SEG_W];
     if (seg_swap && upd_vis_we[1]) begin
       map1_next[pos_a*SEG_W+:SEG_W] = entry_b;
       map1_next[pos_b*SEG_W+:SEG_W] = entry_a;
@@ -250,17 +259,22 @@ module dfc_wcam #(
   end
 
   // Visibility query
-  reg                       vq_addressed;
-  reg     [2*SEG_RULES-1:0] vq_pairs;
-  reg     [2*SEG_RULES-1:0] vq_vis_reg;
-  integer                   r;
+  reg                               vq_addressed;
+  reg     [        2*SEG_RULES-1:0] vq_pairs;
+  reg     [        2*SEG_RULES-1:0] vq_vis_reg;
+  wire    [SEG_SPACE*SEG_RULES-1:0] vq_vis0;
+  wire    [SEG_SPACE*SEG_RULES-1:0] vq_vis1;
+  integer                           r;
+
+  assign vq_vis0 = {{(PAD_SEGS * SEG_RULES) {1'b0}}, vis0_reg};
+  assign vq_vis1 = {{(PAD_SEGS * SEG_RULES) {1'b0}}, vis1_reg};
 
   always @* begin
     vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE_ID) && (vq_addr < VQ_LIMIT);
     vq_pairs = {(2 * SEG_RULES) {1'b0}};
     for (r = 0; r < SEG_RULES; r = r + 1) begin
-      vq_pairs[2*r]   = vis0_reg[vq_addr[SEG_W-1:0]*SEG_RULES+r];
-      vq_pairs[2*r+1] = vis1_reg[vq_addr[SEG_W-1:0]*SEG_RULES+r];
+      vq_pairs[2*r]   = vq_vis0[vq_addr[SEG_W-1:0]*SEG_RULES+r];
+      vq_pairs[2*r+1] = vq_vis1[vq_addr[SEG_W-1:0]*SEG_RULES+r];
     end
   end
 
