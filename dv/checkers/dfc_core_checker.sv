@@ -1,0 +1,199 @@
+// Core checker
+
+`include "dfc_defs.vh"
+
+module dfc_core_checker #(
+    parameter int LATENCY    = 60,
+    parameter int NUM_STAGES = 4
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   ing_valid,
+    input logic                   ing_upd,
+    input logic [`DFC_META_W-1:0] ing_meta,
+    input logic                   parse_valid,
+    input logic                   parse_upd,
+    input logic                   cmp_valid,
+    input logic                   cmp_upd,
+    input logic [   NUM_STAGES:0] chain_valid,
+    input logic [   NUM_STAGES:0] chain_upd,
+    input logic                   post_valid,
+    input logic                   post_upd,
+    input logic                   m_res_tvalid,
+    input logic [ `DFC_RES_W-1:0] m_res_tdata,
+    input logic                   upd_valid,
+    input logic                   cmp_upd_ready,
+    input logic [ NUM_STAGES-1:0] stage_upd_ready,
+    input logic                   cmp_rsp_valid,
+    input logic [ NUM_STAGES-1:0] stage_rsp_valid
+);
+
+  // The issue register holds a header one cycle after acceptance
+  localparam int DELAY = LATENCY - `DFC_ING_LAT;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  port;
+    logic                  epoch;
+    logic                  frame_err;
+    logic [`DFC_SEQ_W-1:0] seq;
+  } accepted_t;
+
+  accepted_t line         [DELAY];
+  accepted_t due;
+  int        failures = 0;
+
+  // Delay every accepted header by the pipeline latency
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int i = 0; i < DELAY; i++) line[i] <= '0;
+    end else begin
+      line[0] <= '{
+          valid: ing_valid,
+          port: ing_meta[`DFC_META_PORT],
+          epoch: ing_meta[`DFC_META_EPOCH],
+          frame_err: ing_meta[`DFC_META_FRAME_ERR],
+          seq: ing_meta[`DFC_META_SEQ+:`DFC_SEQ_W]
+      };
+      for (int i = 1; i < DELAY; i++) line[i] <= line[i-1];
+    end
+  end
+
+  assign due = line[DELAY-1];
+
+  // One result per accepted header, L cycles on, in order
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (m_res_tvalid !== due.valid) begin
+        failures++;
+        $error("%m: result valid %b, expected %b", m_res_tvalid, due.valid);
+      end else if (due.valid) begin
+        if (m_res_tdata[`DFC_RES_PORT] !== due.port ||
+            m_res_tdata[`DFC_RES_SEQ+:`DFC_SEQ_W] !== due.seq ||
+            m_res_tdata[`DFC_RES_EPOCH] !== due.epoch) begin
+          failures++;
+          $error("%m: result port %0d seq %0d epoch %0d, expected port %0d seq %0d epoch %0d",
+                 m_res_tdata[`DFC_RES_PORT], m_res_tdata[`DFC_RES_SEQ+:`DFC_SEQ_W],
+                 m_res_tdata[`DFC_RES_EPOCH], due.port, due.seq, due.epoch);
+        end
+        if (due.frame_err && (m_res_tdata[`DFC_RES_FATE+:2] !== `DFC_RFATE_DROP ||
+                              !m_res_tdata[`DFC_RES_FLAGS+`DFC_RF_FRAME_ERR])) begin
+          failures++;
+          $error("%m: frame error result seq %0d is not a drop", due.seq);
+        end
+      end
+    end
+  end
+
+  // Reserved result bits
+  reserved_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      m_res_tvalid |-> m_res_tdata[`DFC_RES_W-1:`DFC_RES_EPOCH+1] == '0 &&
+      m_res_tdata[`DFC_RES_EPOCH-1:`DFC_RES_FLAGS+4] == '0)
+  else begin
+    failures++;
+    $error("%m: reserved result bits set");
+  end
+
+  // Pipeline markers never overlap
+  ingress_markers :
+  assert property (@(posedge clk) disable iff (rst) !(ing_valid && ing_upd))
+  else begin
+    failures++;
+    $error("%m: ingress valid and upd together");
+  end
+
+  parser_markers :
+  assert property (@(posedge clk) disable iff (rst) !(parse_valid && parse_upd))
+  else begin
+    failures++;
+    $error("%m: parser valid and upd together");
+  end
+
+  compress_markers :
+  assert property (@(posedge clk) disable iff (rst) !(cmp_valid && cmp_upd))
+  else begin
+    failures++;
+    $error("%m: compress valid and upd together");
+  end
+
+  stage_markers :
+  assert property (@(posedge clk) disable iff (rst) (chain_valid & chain_upd) == '0)
+  else begin
+    failures++;
+    $error("%m: stage valid and upd together");
+  end
+
+  post_markers :
+  assert property (@(posedge clk) disable iff (rst) !(post_valid && post_upd))
+  else begin
+    failures++;
+    $error("%m: post section valid and upd together");
+  end
+
+  // The update marker keeps its place in the pipeline
+  upd_to_parser :
+  assert property (@(posedge clk) disable iff (rst) ing_upd |-> ##`DFC_PARSE_LAT parse_upd)
+  else begin
+    failures++;
+    $error("%m: update slot lost in the parser");
+  end
+
+  upd_to_stages :
+  assert property (@(posedge clk) disable iff (rst)
+      cmp_upd |-> ##(`DFC_STAGE_LAT * NUM_STAGES) chain_upd[NUM_STAGES])
+  else begin
+    failures++;
+    $error("%m: update slot lost in the stages");
+  end
+
+  // Update bus replies come from one unit at a time
+  one_ready :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({cmp_upd_ready, stage_upd_ready}))
+  else begin
+    failures++;
+    $error("%m: several units ready for one update");
+  end
+
+  ready_needs_request :
+  assert property (@(posedge clk) disable iff (rst)
+      (cmp_upd_ready || |stage_upd_ready) |-> upd_valid)
+  else begin
+    failures++;
+    $error("%m: update ready without a request");
+  end
+
+  one_response :
+  assert property (@(posedge clk) disable iff (rst) $onehot0({cmp_rsp_valid, stage_rsp_valid}))
+  else begin
+    failures++;
+    $error("%m: several units answered one update");
+  end
+
+endmodule
+
+bind dfc_core dfc_core_checker #(
+    .LATENCY   (L),
+    .NUM_STAGES(NUM_STAGES)
+) u_core_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .ing_valid      (ing_valid),
+    .ing_upd        (ing_upd),
+    .ing_meta       (ing_meta),
+    .parse_valid    (parse_valid),
+    .parse_upd      (parse_upd),
+    .cmp_valid      (cmp_valid),
+    .cmp_upd        (cmp_upd),
+    .chain_valid    (chain_valid),
+    .chain_upd      (chain_upd),
+    .post_valid     (post_valid),
+    .post_upd       (post_upd),
+    .m_res_tvalid   (m_res_tvalid),
+    .m_res_tdata    (m_res_tdata),
+    .upd_valid      (upd_valid),
+    .cmp_upd_ready  (cmp_upd_ready),
+    .stage_upd_ready(stage_upd_ready),
+    .cmp_rsp_valid  (cmp_rsp_valid),
+    .stage_rsp_valid(stage_rsp_valid)
+);

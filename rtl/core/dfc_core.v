@@ -1,0 +1,492 @@
+// Direction core
+
+`include "dfc_defs.vh"
+
+module dfc_core #(
+    parameter DIRECTION  = 0,
+    parameter NUM_STAGES = 4,
+    parameter WC_RULES   = 1024,
+    parameter EX_BUCKETS = 1024
+) (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      por,
+    input  wire [   `DFC_TIME_W-1:0] time_ns,
+    input  wire                      s_port0_tvalid,
+    input  wire [    `DFC_TAP_W-1:0] s_port0_tdata,
+    input  wire [   `DFC_KEEP_W-1:0] s_port0_tkeep,
+    input  wire                      s_port0_tlast,
+    input  wire                      s_port0_tuser,
+    input  wire                      s_port1_tvalid,
+    input  wire [    `DFC_TAP_W-1:0] s_port1_tdata,
+    input  wire [   `DFC_KEEP_W-1:0] s_port1_tkeep,
+    input  wire                      s_port1_tlast,
+    input  wire                      s_port1_tuser,
+    input  wire                      s_cmd_tvalid,
+    output wire                      s_cmd_tready,
+    input  wire [    `DFC_CMD_W-1:0] s_cmd_tdata,
+    input  wire                      s_cmd_tlast,
+    output wire                      m_cpl_tvalid,
+    input  wire                      m_cpl_tready,
+    output wire [    `DFC_CPL_W-1:0] m_cpl_tdata,
+    output wire                      m_res_tvalid,
+    output wire [    `DFC_RES_W-1:0] m_res_tdata,
+    input  wire                      s_axil_awvalid,
+    output wire                      s_axil_awready,
+    input  wire [  `DFC_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire                      s_axil_wvalid,
+    output wire                      s_axil_wready,
+    input  wire [  `DFC_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [`DFC_AXIL_DW/8-1:0] s_axil_wstrb,
+    output wire                      s_axil_bvalid,
+    input  wire                      s_axil_bready,
+    output wire [               1:0] s_axil_bresp,
+    input  wire                      s_axil_arvalid,
+    output wire                      s_axil_arready,
+    input  wire [  `DFC_AXIL_AW-1:0] s_axil_araddr,
+    output wire                      s_axil_rvalid,
+    input  wire                      s_axil_rready,
+    output wire [  `DFC_AXIL_DW-1:0] s_axil_rdata,
+    output wire [               1:0] s_axil_rresp,
+    output wire                      irq
+);
+
+  localparam L = `DFC_L(NUM_STAGES);
+  localparam PFLAGS_BYTE = `DFC_HV_PFLAGS;
+  localparam POST_W = `DFC_META_W + `DFC_LS_W + 16;
+
+  // Ingress to parser
+  wire                           ing_valid;
+  wire                           ing_upd;
+  wire    [      `DFC_WIN_W-1:0] ing_data;
+  wire    [     `DFC_META_W-1:0] ing_meta;
+  wire    [                 1:0] ev_started;
+  wire    [                 1:0] ev_accepted;
+  wire    [                 1:0] ev_overflow;
+  wire    [                 1:0] ev_frame_err;
+
+  // Parser to compress
+  wire                           parse_valid;
+  wire                           parse_upd;
+  wire    [       `DFC_HV_W-1:0] parse_hv;
+  wire    [     `DFC_META_W-1:0] parse_meta;
+  wire                           parse_err;
+  wire    [                 1:0] ev_parse_err;
+
+  // Compress to stage 0
+  wire                           cmp_valid;
+  wire                           cmp_upd;
+  wire    [       `DFC_HV_W-1:0] cmp_hv;
+  wire    [      `DFC_CLS_W-1:0] cmp_cls;
+  wire    [     `DFC_META_W-1:0] cmp_meta;
+  reg     [       `DFC_LS_W-1:0] init_ls;
+
+  // Stage chain, entry s feeds stage s
+  wire    [        NUM_STAGES:0] chain_valid;
+  wire    [        NUM_STAGES:0] chain_upd;
+  wire    [       `DFC_HV_W-1:0] chain_hv        [  0:NUM_STAGES];
+  wire    [      `DFC_CLS_W-1:0] chain_cls       [  0:NUM_STAGES];
+  wire    [     `DFC_META_W-1:0] chain_meta      [  0:NUM_STAGES];
+  wire    [       `DFC_LS_W-1:0] chain_ls        [  0:NUM_STAGES];
+
+  // Post section and result
+  wire    [          POST_W-1:0] post_in;
+  wire                           post_valid;
+  // Unused until the counters and meters are built
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           post_upd;
+  wire    [               127:0] dscp_color;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [          POST_W-1:0] post_out;
+
+  // Configuration
+  wire    [                15:0] vxlan_port;
+  wire    [                15:0] geneve_port;
+  wire    [                15:0] gtpu_port;
+  wire    [    `DFC_GROUP_W-1:0] start_group0;
+  wire    [    `DFC_GROUP_W-1:0] start_group1;
+  wire    [`DFC_ACT_QUEUE_W-1:0] default_queue0;
+  wire    [`DFC_ACT_QUEUE_W-1:0] default_queue1;
+  wire    [       `DFC_EV_W-1:0] stat_evt;
+  reg     [                 6:0] stash_used;
+
+  // Commit handshake
+  wire                           commit_valid;
+  wire    [     `DFC_TIME_W-1:0] commit_time;
+  wire                           commit_switch;
+  wire                           active_epoch;
+  wire                           view_copy;
+  wire                           view_copy_epoch;
+
+  // Update bus
+  wire                           upd_valid;
+  wire    [      `DFC_TGT_W-1:0] upd_target;
+  wire    [                 1:0] upd_stage;
+  wire    [   `DFC_UPD_OP_W-1:0] upd_op;
+  wire    [ `DFC_UPD_ADDR_W-1:0] upd_addr;
+  wire    [                 1:0] upd_vis_we;
+  wire    [                 1:0] upd_vis_val;
+  wire    [ `DFC_UPD_MASK_W-1:0] upd_mask;
+  wire    [ `DFC_UPD_DATA_W-1:0] upd_data;
+  wire                           upd_ready;
+  wire                           upd_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] upd_rsp_data;
+  wire                           cmp_upd_ready;
+  wire                           cmp_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] cmp_rsp_data;
+  wire    [      NUM_STAGES-1:0] stage_upd_ready;
+  wire    [      NUM_STAGES-1:0] stage_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] stage_rsp_data  [0:NUM_STAGES-1];
+  reg     [  `DFC_UPD_RSP_W-1:0] rsp_data_any;
+
+  // Update engine statistics
+  wire                           ev_cmd_done;
+  wire    [                 6:0] ev_cmd_err;
+  wire                           ev_commit;
+  wire                           ev_ex_refused;
+
+  // Visibility query
+  wire    [      `DFC_TGT_W-1:0] vq_target;
+  wire    [                 1:0] vq_stage;
+  wire    [ `DFC_UPD_ADDR_W-1:0] vq_addr;
+  wire    [               127:0] vq_vis;
+  wire    [               127:0] cmp_vq_vis;
+  wire    [               127:0] stage_vq_vis    [0:NUM_STAGES-1];
+  reg     [               127:0] stage_vq_sel;
+  reg                            vq_compress_reg;
+  reg     [                 1:0] vq_stage_reg;
+
+  wire    [                 4:0] stash_count     [0:NUM_STAGES-1];
+
+  integer                        stage_index;
+
+  // Capture and slot issue
+  dfc_ingress u_ingress (
+      .clk           (clk),
+      .rst           (rst),
+      .por           (por),
+      .time_ns       (time_ns),
+      .s_port0_tvalid(s_port0_tvalid),
+      .s_port0_tdata (s_port0_tdata),
+      .s_port0_tkeep (s_port0_tkeep),
+      .s_port0_tlast (s_port0_tlast),
+      .s_port0_tuser (s_port0_tuser),
+      .s_port1_tvalid(s_port1_tvalid),
+      .s_port1_tdata (s_port1_tdata),
+      .s_port1_tkeep (s_port1_tkeep),
+      .s_port1_tlast (s_port1_tlast),
+      .s_port1_tuser (s_port1_tuser),
+      .commit_valid  (commit_valid),
+      .commit_time   (commit_time),
+      .commit_switch (commit_switch),
+      .active_epoch  (active_epoch),
+      .hdr_valid     (ing_valid),
+      .hdr_upd       (ing_upd),
+      .hdr_data      (ing_data),
+      .hdr_meta      (ing_meta),
+      .ev_started    (ev_started),
+      .ev_accepted   (ev_accepted),
+      .ev_overflow   (ev_overflow),
+      .ev_frame_err  (ev_frame_err)
+  );
+
+  // Header vector
+  dfc_parser u_parser (
+      .clk        (clk),
+      .rst        (rst),
+      .in_valid   (ing_valid),
+      .in_upd     (ing_upd),
+      .in_data    (ing_data),
+      .in_meta    (ing_meta),
+      .vxlan_port (vxlan_port),
+      .geneve_port(geneve_port),
+      .gtpu_port  (gtpu_port),
+      .out_valid  (parse_valid),
+      .out_upd    (parse_upd),
+      .out_hv     (parse_hv),
+      .out_meta   (parse_meta)
+  );
+
+  // Flag bits 7:0 sit in the second byte of the field, which is in network order
+  assign parse_err = parse_hv[8*(PFLAGS_BYTE+1)+`DFC_PF_PARSE_ERR];
+  assign ev_parse_err[0] = parse_valid && parse_err && !parse_meta[`DFC_META_PORT];
+  assign ev_parse_err[1] = parse_valid && parse_err && parse_meta[`DFC_META_PORT];
+
+  // Class codes
+  dfc_compress u_compress (
+      .clk            (clk),
+      .rst            (rst),
+      .in_valid       (parse_valid),
+      .in_upd         (parse_upd),
+      .in_hv          (parse_hv),
+      .in_meta        (parse_meta),
+      .out_valid      (cmp_valid),
+      .out_upd        (cmp_upd),
+      .out_hv         (cmp_hv),
+      .out_cls        (cmp_cls),
+      .out_meta       (cmp_meta),
+      .upd_valid      (upd_valid),
+      .upd_target     (upd_target),
+      .upd_stage      (upd_stage),
+      .upd_op         (upd_op),
+      .upd_addr       (upd_addr),
+      .upd_vis_we     (upd_vis_we),
+      .upd_vis_val    (upd_vis_val),
+      .upd_mask       (upd_mask),
+      .upd_data       (upd_data),
+      .view_copy      (view_copy),
+      .view_copy_epoch(view_copy_epoch),
+      .upd_ready      (cmp_upd_ready),
+      .upd_rsp_valid  (cmp_rsp_valid),
+      .upd_rsp_data   (cmp_rsp_data),
+      .vq_target      (vq_target),
+      .vq_stage       (vq_stage),
+      .vq_addr        (vq_addr[4:0]),
+      .vq_vis         (cmp_vq_vis)
+  );
+
+  // Start the lookup state
+  always @(*) begin
+    init_ls = {`DFC_LS_W{1'b0}};
+    init_ls[`DFC_LS_ACTIVE] = !cmp_meta[`DFC_META_FRAME_ERR];
+    init_ls[`DFC_LS_GROUP+:`DFC_GROUP_W] = cmp_meta[`DFC_META_PORT] ? start_group1 : start_group0;
+  end
+
+  assign chain_valid[0] = cmp_valid;
+  assign chain_upd[0]   = cmp_upd;
+  assign chain_hv[0]    = cmp_hv;
+  assign chain_cls[0]   = cmp_cls;
+  assign chain_meta[0]  = cmp_meta;
+  assign chain_ls[0]    = init_ls;
+
+  // Lookup stages
+  genvar stage;
+  generate
+    for (stage = 0; stage < NUM_STAGES; stage = stage + 1) begin : g_stage
+      dfc_stage #(
+          .STAGE     (stage),
+          .NUM_STAGES(NUM_STAGES),
+          .WC_RULES  (WC_RULES),
+          .EX_BUCKETS(EX_BUCKETS)
+      ) u_stage (
+          .clk            (clk),
+          .rst            (rst),
+          .in_valid       (chain_valid[stage]),
+          .in_upd         (chain_upd[stage]),
+          .in_meta        (chain_meta[stage]),
+          .in_hv          (chain_hv[stage]),
+          .in_cls         (chain_cls[stage]),
+          .in_ls          (chain_ls[stage]),
+          .out_valid      (chain_valid[stage+1]),
+          .out_upd        (chain_upd[stage+1]),
+          .out_meta       (chain_meta[stage+1]),
+          .out_hv         (chain_hv[stage+1]),
+          .out_cls        (chain_cls[stage+1]),
+          .out_ls         (chain_ls[stage+1]),
+          .upd_valid      (upd_valid),
+          .upd_target     (upd_target),
+          .upd_stage      (upd_stage),
+          .upd_op         (upd_op),
+          .upd_addr       (upd_addr),
+          .upd_vis_we     (upd_vis_we),
+          .upd_vis_val    (upd_vis_val),
+          .upd_mask       (upd_mask),
+          .upd_data       (upd_data),
+          .view_copy      (view_copy),
+          .view_copy_epoch(view_copy_epoch),
+          .upd_ready      (stage_upd_ready[stage]),
+          .upd_rsp_valid  (stage_rsp_valid[stage]),
+          .upd_rsp_data   (stage_rsp_data[stage]),
+          .vq_target      (vq_target),
+          .vq_stage       (vq_stage),
+          .vq_addr        (vq_addr),
+          .vq_vis         (stage_vq_vis[stage]),
+          .stash_count    (stash_count[stage])
+      );
+    end
+  endgenerate
+
+  // Post section, a delay line until RSS and meters are built
+  assign post_in = {
+    chain_hv[NUM_STAGES][8*PFLAGS_BYTE+:8],
+    chain_hv[NUM_STAGES][8*(PFLAGS_BYTE+1)+:8],
+    chain_ls[NUM_STAGES],
+    chain_meta[NUM_STAGES]
+  };
+
+  dfc_pipe #(
+      .DEPTH (`DFC_POST_LAT),
+      .DATA_W(POST_W)
+  ) u_post (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (chain_valid[NUM_STAGES]),
+      .in_upd   (chain_upd[NUM_STAGES]),
+      .in_data  (post_in),
+      .out_valid(post_valid),
+      .out_upd  (post_upd),
+      .out_data (post_out)
+  );
+
+  // Result record
+  dfc_result u_result (
+      .clk           (clk),
+      .rst           (rst),
+      .in_valid      (post_valid),
+      .in_meta       (post_out[0+:`DFC_META_W]),
+      .in_ls         (post_out[`DFC_META_W+:`DFC_LS_W]),
+      .in_pflags     (post_out[`DFC_META_W+`DFC_LS_W+:16]),
+      .in_rss_hash   (32'd0),
+      .in_rss_valid  (1'b0),
+      .in_rss_queue  ({`DFC_ACT_QUEUE_W{1'b0}}),
+      .in_color      (`DFC_COLOR_NONE),
+      .default_queue0(default_queue0),
+      .default_queue1(default_queue1),
+      .m_res_valid   (m_res_tvalid),
+      .m_res_data    (m_res_tdata)
+  );
+
+  // Command decoder and update engine
+  dfc_update #(
+      .DIRECTION (DIRECTION),
+      .NUM_STAGES(NUM_STAGES),
+      .WC_RULES  (WC_RULES),
+      .EX_BUCKETS(EX_BUCKETS),
+      .L         (L)
+  ) u_update (
+      .clk            (clk),
+      .rst            (rst),
+      .s_cmd_tvalid   (s_cmd_tvalid),
+      .s_cmd_tready   (s_cmd_tready),
+      .s_cmd_tdata    (s_cmd_tdata),
+      .s_cmd_tlast    (s_cmd_tlast),
+      .m_cpl_tvalid   (m_cpl_tvalid),
+      .m_cpl_tready   (m_cpl_tready),
+      .m_cpl_tdata    (m_cpl_tdata),
+      .commit_valid   (commit_valid),
+      .commit_time    (commit_time),
+      .commit_switch  (commit_switch),
+      .active_epoch   (active_epoch),
+      .view_copy      (view_copy),
+      .view_copy_epoch(view_copy_epoch),
+      .upd_valid      (upd_valid),
+      .upd_target     (upd_target),
+      .upd_stage      (upd_stage),
+      .upd_op         (upd_op),
+      .upd_addr       (upd_addr),
+      .upd_vis_we     (upd_vis_we),
+      .upd_vis_val    (upd_vis_val),
+      .upd_mask       (upd_mask),
+      .upd_data       (upd_data),
+      .upd_ready      (upd_ready),
+      .upd_rsp_valid  (upd_rsp_valid),
+      .upd_rsp_data   (upd_rsp_data),
+      .vq_target      (vq_target),
+      .vq_stage       (vq_stage),
+      .vq_addr        (vq_addr),
+      .vq_vis         (vq_vis),
+      .ev_cmd_done    (ev_cmd_done),
+      .ev_cmd_err     (ev_cmd_err),
+      .ev_commit      (ev_commit),
+      .ev_ex_refused  (ev_ex_refused)
+  );
+
+  // Combine the units' update replies
+  always @(*) begin
+    rsp_data_any = cmp_rsp_data;
+    for (stage_index = 0; stage_index < NUM_STAGES; stage_index = stage_index + 1) begin
+      rsp_data_any = rsp_data_any | stage_rsp_data[stage_index];
+    end
+  end
+
+  assign upd_ready     = cmp_upd_ready || (|stage_upd_ready);
+  assign upd_rsp_valid = cmp_rsp_valid || (|stage_rsp_valid);
+  assign upd_rsp_data  = rsp_data_any;
+
+  // Steer the visibility reply, which comes a cycle after the query
+  always @(posedge clk) begin
+    if (rst) begin
+      vq_compress_reg <= 1'b0;
+      vq_stage_reg    <= 2'd0;
+    end else begin
+      vq_compress_reg <= (vq_target == `DFC_TGT_COMPRESS);
+      vq_stage_reg    <= vq_stage;
+    end
+  end
+
+  always @(*) begin
+    stage_vq_sel = 128'd0;
+    for (stage_index = 0; stage_index < NUM_STAGES; stage_index = stage_index + 1) begin
+      if (vq_stage_reg == stage_index[1:0]) begin
+        stage_vq_sel = stage_vq_vis[stage_index];
+      end
+    end
+  end
+
+  assign vq_vis = vq_compress_reg ? cmp_vq_vis : stage_vq_sel;
+
+  // Add up the stash occupancy
+  always @(*) begin
+    stash_used = 7'd0;
+    for (stage_index = 0; stage_index < NUM_STAGES; stage_index = stage_index + 1) begin
+      stash_used = stash_used + {2'b00, stash_count[stage_index]};
+    end
+  end
+
+  // Statistic events
+  assign stat_evt[`DFC_EV_P0_STARTED]   = ev_started[0];
+  assign stat_evt[`DFC_EV_P0_ACCEPTED]  = ev_accepted[0];
+  assign stat_evt[`DFC_EV_P0_OVERFLOW]  = ev_overflow[0];
+  assign stat_evt[`DFC_EV_P0_FRAME_ERR] = ev_frame_err[0];
+  assign stat_evt[`DFC_EV_P0_PARSE_ERR] = ev_parse_err[0];
+  assign stat_evt[`DFC_EV_P1_STARTED]   = ev_started[1];
+  assign stat_evt[`DFC_EV_P1_ACCEPTED]  = ev_accepted[1];
+  assign stat_evt[`DFC_EV_P1_OVERFLOW]  = ev_overflow[1];
+  assign stat_evt[`DFC_EV_P1_FRAME_ERR] = ev_frame_err[1];
+  assign stat_evt[`DFC_EV_P1_PARSE_ERR] = ev_parse_err[1];
+  assign stat_evt[`DFC_EV_CMD_DONE]     = ev_cmd_done;
+  assign stat_evt[`DFC_EV_CMD_ERR+:7]   = ev_cmd_err;
+  assign stat_evt[`DFC_EV_COMMIT]       = ev_commit;
+  assign stat_evt[`DFC_EV_EX_REFUSED]   = ev_ex_refused;
+
+  // Registers
+  dfc_regs #(
+      .DIRECTION (DIRECTION),
+      .NUM_STAGES(NUM_STAGES),
+      .WC_RULES  (WC_RULES),
+      .EX_BUCKETS(EX_BUCKETS),
+      .LATENCY   (L)
+  ) u_regs (
+      .clk           (clk),
+      .rst           (rst),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .stat_evt      (stat_evt),
+      .stash_used    (stash_used),
+      .vxlan_port    (vxlan_port),
+      .geneve_port   (geneve_port),
+      .gtpu_port     (gtpu_port),
+      .start_group0  (start_group0),
+      .start_group1  (start_group1),
+      .default_queue0(default_queue0),
+      .default_queue1(default_queue1),
+      .dscp_color    (dscp_color),
+      .irq           (irq)
+  );
+
+endmodule
