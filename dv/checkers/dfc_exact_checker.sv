@@ -1,0 +1,274 @@
+// Exact table checker
+
+`include "dfc_defs.vh"
+
+module dfc_exact_checker #(
+    parameter int STAGE      = 0,
+    parameter int EX_BUCKETS = 1024
+) (
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic                                 lookup,
+    input logic                                 upd,
+    input logic                                 ex_hit,
+    input logic [               `DFC_ACT_W-1:0] ex_action,
+    input logic                                 upd_valid,
+    input logic [               `DFC_TGT_W-1:0] upd_target,
+    input logic [                          1:0] upd_stage,
+    input logic [            `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [          `DFC_UPD_ADDR_W-1:0] upd_addr,
+    input logic [                          1:0] upd_vis_we,
+    input logic [                          1:0] upd_vis_val,
+    input logic [          `DFC_UPD_DATA_W-1:0] upd_data,
+    input logic                                 upd_ready,
+    input logic                                 upd_rsp_valid,
+    input logic [           `DFC_UPD_RSP_W-1:0] upd_rsp_data,
+    input logic [  $clog2(`DFC_EX_STASH+1)-1:0] stash_count,
+    input logic                                 op_valid,
+    input logic [            `DFC_UPD_OP_W-1:0] op,
+    input logic                                 op_table,
+    input logic [       $clog2(EX_BUCKETS)-1:0] op_bucket,
+    input logic [       $clog2(EX_BUCKETS)-1:0] search_bucket0,
+    input logic [       $clog2(EX_BUCKETS)-1:0] search_bucket1,
+    input logic [           2*`DFC_EX_WAYS-1:0] way_match,
+    input logic [2*`DFC_EX_WAYS*`DFC_ACT_W-1:0] way_action,
+    input logic                                 stash_hit,
+    input logic [               `DFC_ACT_W-1:0] stash_action,
+    input logic [            `DFC_EX_STASH-1:0] stash_match,
+    input logic [ `DFC_EX_STASH*`DFC_EXE_W-1:0] stash_entries
+);
+
+  localparam int INDEX_W = $clog2(EX_BUCKETS);
+  localparam int WAYS = `DFC_EX_WAYS;
+  localparam int STASH = `DFC_EX_STASH;
+  localparam int ACT_W = `DFC_ACT_W;
+  localparam int ENTRY_W = `DFC_EXE_W;
+  localparam int ADDR_TABLE = 15;
+  localparam int BUCKET_FIELD_W = 10;
+  localparam int LAT = `DFC_EX_LAT;
+
+  int unsigned failures = 0;
+
+  logic addressed;
+  logic transfer;
+  logic reads;
+
+  assign addressed = upd_valid && upd_target == `DFC_TGT_EXACT && upd_stage == STAGE;
+  assign transfer = upd_valid && upd_ready;
+  assign reads = upd_op == `DFC_UOP_EX_SEARCH || upd_op == `DFC_UOP_EX_READ ||
+      upd_op == `DFC_UOP_EX_STASH_RD;
+
+  // Pipeline markers
+  marker_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
+  else begin
+    failures++;
+    $error("%m: lookup and update marker together");
+  end
+
+  // Two update slots of the frame are half a frame apart, and the unit
+  // relies on a gap of at least its latency for its latches.
+  marker_spacing :
+  assert property (@(posedge clk) disable iff (rst) upd |=> !upd [* (LAT - 1)])
+  else begin
+    failures++;
+    $error("%m: update markers closer than %0d cycles", LAT);
+  end
+
+  // Update handshake
+  ready_rule :
+  assert property (@(posedge clk) upd_ready == (!rst && upd && addressed))
+  else begin
+    failures++;
+    $error("%m: upd_ready %b with upd %b and request %b", upd_ready, upd, addressed);
+  end
+
+  request_held :
+  assert property (@(posedge clk) disable iff (rst) addressed && !upd_ready |=>
+      upd_valid && $stable(
+      {upd_target, upd_stage, upd_op, upd_addr, upd_vis_we, upd_vis_val, upd_data}
+  ))
+  else begin
+    failures++;
+    $error("%m: request changed before its transfer");
+  end
+
+  ready_in_reset :
+  assert property (@(posedge clk) rst |-> !upd_ready)
+  else begin
+    failures++;
+    $error("%m: upd_ready during reset");
+  end
+
+  // Responses
+  response_due :
+  assert property (@(posedge clk) disable iff (rst) transfer && reads |-> ##LAT upd_rsp_valid)
+  else begin
+    failures++;
+    $error("%m: read op without a response %0d cycles later", LAT);
+  end
+
+  response_asked :
+  assert property (@(posedge clk) disable iff (rst) upd_rsp_valid |-> $past(transfer && reads, LAT))
+  else begin
+    failures++;
+    $error("%m: response without a read op %0d cycles earlier", LAT);
+  end
+
+  response_quiet :
+  assert property (@(posedge clk) !upd_rsp_valid |-> upd_rsp_data == '0)
+  else begin
+    failures++;
+    $error("%m: response data while no response is given");
+  end
+
+  // Places named by the engine
+  bucket_in_range :
+  assert property (@(posedge clk) disable iff (rst) transfer && (upd_op == `DFC_UOP_EX_READ ||
+      upd_op == `DFC_UOP_EX_WRITE || upd_op == `DFC_UOP_EX_VIS) |->
+      upd_addr[BUCKET_FIELD_W-1:0] < EX_BUCKETS)
+  else begin
+    failures++;
+    $error("%m: bucket %0d past %0d", upd_addr[BUCKET_FIELD_W-1:0], EX_BUCKETS);
+  end
+
+  // Track the bucket word latched last in each table
+  logic [        1:0] latched;
+  logic [INDEX_W-1:0] latched_bucket[2];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      latched <= 2'b00;
+    end else if (op_valid && op == `DFC_UOP_EX_SEARCH) begin
+      latched           <= 2'b11;
+      latched_bucket[0] <= search_bucket0;
+      latched_bucket[1] <= search_bucket1;
+    end else if (op_valid && op == `DFC_UOP_EX_READ) begin
+      latched[op_table]        <= 1'b1;
+      latched_bucket[op_table] <= op_bucket;
+    end
+  end
+
+  write_names_latched_bucket :
+  assert property (@(posedge clk) disable iff (rst) transfer && upd_op == `DFC_UOP_EX_WRITE |->
+      latched[upd_addr[ADDR_TABLE]] &&
+      latched_bucket[upd_addr[ADDR_TABLE]] == upd_addr[INDEX_W-1:0])
+  else begin
+    failures++;
+    $error("%m: write of table %0d bucket %0d, which is not the latched bucket",
+           upd_addr[ADDR_TABLE], upd_addr[INDEX_W-1:0]);
+  end
+
+  // Several hits are allowed only while a moved entry sits in two places
+  logic way_conflict;
+  logic stash_conflict;
+
+  always_comb begin
+    logic             found;
+    logic [ACT_W-1:0] first;
+    found = stash_hit;
+    first = stash_action;
+    way_conflict = 1'b0;
+    for (int i = 2 * WAYS - 1; i >= 0; i--) begin
+      if (way_match[i]) begin
+        if (found && way_action[i*ACT_W+:ACT_W] != first) way_conflict = 1'b1;
+        found = 1'b1;
+        first = way_action[i*ACT_W+:ACT_W];
+      end
+    end
+  end
+
+  always_comb begin
+    logic             found;
+    logic [ACT_W-1:0] first;
+    found = 1'b0;
+    first = '0;
+    stash_conflict = 1'b0;
+    for (int i = 0; i < STASH; i++) begin
+      if (stash_match[i]) begin
+        if (found && stash_entries[i*ENTRY_W+`DFC_EXE_ACT+:ACT_W] != first) stash_conflict = 1'b1;
+        found = 1'b1;
+        first = stash_entries[i*ENTRY_W+`DFC_EXE_ACT+:ACT_W];
+      end
+    end
+  end
+
+  one_hit_or_equal_ways :
+  assert property (@(posedge clk) disable iff (rst) !way_conflict)
+  else begin
+    failures++;
+    $error("%m: hits with different actions, ways %b stash %b", way_match, stash_hit);
+  end
+
+  one_hit_or_equal_stash :
+  assert property (@(posedge clk) disable iff (rst) !stash_conflict)
+  else begin
+    failures++;
+    $error("%m: stash hits with different actions %b", stash_match);
+  end
+
+  // Outputs
+  hit_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      ex_hit
+  ) && !$isunknown(
+      upd_ready
+  ) && !$isunknown(
+      upd_rsp_valid
+  ))
+  else begin
+    failures++;
+    $error("%m: unknown hit or handshake");
+  end
+
+  action_known :
+  assert property (@(posedge clk) disable iff (rst) ex_hit |-> !$isunknown(ex_action))
+  else begin
+    failures++;
+    $error("%m: unknown action on a hit");
+  end
+
+  stash_count_range :
+  assert property (@(posedge clk) disable iff (rst) stash_count <= STASH)
+  else begin
+    failures++;
+    $error("%m: stash count %0d", stash_count);
+  end
+
+endmodule
+
+bind dfc_exact dfc_exact_checker #(
+    .STAGE     (STAGE),
+    .EX_BUCKETS(EX_BUCKETS)
+) u_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .lookup        (lookup),
+    .upd           (upd),
+    .ex_hit        (ex_hit),
+    .ex_action     (ex_action),
+    .upd_valid     (upd_valid),
+    .upd_target    (upd_target),
+    .upd_stage     (upd_stage),
+    .upd_op        (upd_op),
+    .upd_addr      (upd_addr),
+    .upd_vis_we    (upd_vis_we),
+    .upd_vis_val   (upd_vis_val),
+    .upd_data      (upd_data),
+    .upd_ready     (upd_ready),
+    .upd_rsp_valid (upd_rsp_valid),
+    .upd_rsp_data  (upd_rsp_data),
+    .stash_count   (stash_count),
+    .op_valid      (s3_op_valid_reg),
+    .op            (s3_op_reg),
+    .op_table      (s3_table_reg),
+    .op_bucket     (s3_bucket_reg),
+    .search_bucket0(s3_index0_reg),
+    .search_bucket1(s3_index1_reg),
+    .way_match     (s5_way_match_reg),
+    .way_action    (s5_way_action_reg),
+    .stash_hit     (s5_stash_hit_reg),
+    .stash_action  (s5_stash_action_reg),
+    .stash_match   (stash_match),
+    .stash_entries (stash_entries)
+);
