@@ -1,0 +1,52 @@
+// Completion FIFO
+
+module dfc_update_cpl_fifo #(
+    parameter DEPTH = 4,
+    parameter WIDTH = 64
+) (
+    input  wire             clk,
+    input  wire             rst,
+    input  wire             push,
+    input  wire [WIDTH-1:0] push_data,
+    output wire             full,
+    input  wire             pop,
+    output wire             empty,
+    output wire [WIDTH-1:0] head_data
+);
+
+  localparam PTR_W = $clog2(DEPTH);
+
+  reg [WIDTH-1:0] entry_mem [0:DEPTH-1];
+  reg [PTR_W-1:0] rd_reg;
+  reg [PTR_W-1:0] wr_reg;
+  reg [  PTR_W:0] count_reg;
+
+  // Store entries
+  always @(posedge clk) begin
+    if (push && !full) begin
+      entry_mem[wr_reg] <= push_data;
+    end
+  end
+
+  // Move the pointers
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_reg    <= {PTR_W{1'b0}};
+      wr_reg    <= {PTR_W{1'b0}};
+      count_reg <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      if (push && !full) begin
+        wr_reg <= wr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      end
+      if (pop && !empty) begin
+        rd_reg <= rd_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      end
+      count_reg <= count_reg + {{PTR_W{1'b0}}, push && !full} - {{PTR_W{1'b0}}, pop && !empty};
+    end
+  end
+
+  assign full = (count_reg == DEPTH);
+  assign empty = (count_reg == {(PTR_W + 1) {1'b0}});
+  assign head_data = entry_mem[rd_reg];
+
+endmodule
