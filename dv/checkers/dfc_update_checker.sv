@@ -1,0 +1,147 @@
+// Update engine checker
+
+`include "dfc_defs.vh"
+
+module dfc_update_checker (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        s_cmd_tvalid,
+    input logic                        s_cmd_tready,
+    input logic [      `DFC_CMD_W-1:0] s_cmd_tdata,
+    input logic                        s_cmd_tlast,
+    input logic                        m_cpl_tvalid,
+    input logic                        m_cpl_tready,
+    input logic [      `DFC_CPL_W-1:0] m_cpl_tdata,
+    input logic                        commit_valid,
+    input logic                        view_copy,
+    input logic                        upd_valid,
+    input logic                        upd_ready,
+    input logic [      `DFC_TGT_W-1:0] upd_target,
+    input logic [                 1:0] upd_stage,
+    input logic [   `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [ `DFC_UPD_ADDR_W-1:0] upd_addr,
+    input logic [                 1:0] upd_vis_we,
+    input logic [                 1:0] upd_vis_val,
+    input logic [ `DFC_UPD_MASK_W-1:0] upd_mask,
+    input logic [ `DFC_UPD_DATA_W-1:0] upd_data
+);
+
+  // Quiet ports in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !s_cmd_tready && !m_cpl_tvalid)
+  else $error("s_cmd ready or m_cpl valid during reset");
+
+  // Stream handshakes
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(s_cmd_tdata) && $stable(s_cmd_tlast))
+  else $error("s_cmd beat changed before it was taken");
+
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(m_cpl_tdata))
+  else $error("m_cpl beat changed before it was taken");
+
+  a_cpl_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cpl_tvalid |-> m_cpl_tdata[`DFC_CPL_W-1:192] == '0)
+  else $error("completion bits 255:192 not zero");
+
+  // Update request held until taken
+  a_upd_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_valid && !upd_ready |=> upd_valid && $stable(upd_target) && $stable(upd_stage) &&
+      $stable(upd_op) && $stable(upd_addr) && $stable(upd_vis_we) && $stable(upd_vis_val) &&
+      $stable(upd_mask) && $stable(upd_data))
+  else $error("update request changed before upd_ready");
+
+  // Commands in arrival order
+  logic [23:0] order_q[$];
+  logic [23:0] pending_head;
+  logic        cmd_start;
+  logic        cpl_fire;
+  logic        order_ok;
+
+  assign cpl_fire = m_cpl_tvalid && m_cpl_tready;
+  assign order_ok = (order_q.size() != 0) &&
+      (m_cpl_tdata[`DFC_CPL_OPCODE+:8] == order_q[0][7:0]) &&
+      (m_cpl_tdata[`DFC_CPL_TAG+:16] == order_q[0][23:8]);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      order_q.delete();
+      cmd_start <= 1'b1;
+    end else begin
+      if (s_cmd_tvalid && s_cmd_tready) begin
+        if (cmd_start) begin
+          pending_head = {s_cmd_tdata[`DFC_CMD_TAG+:16], s_cmd_tdata[`DFC_CMD_OPCODE+:8]};
+        end
+        if (s_cmd_tlast) begin
+          order_q.push_back(cmd_start ? {s_cmd_tdata[`DFC_CMD_TAG+:16],
+                                         s_cmd_tdata[`DFC_CMD_OPCODE+:8]} : pending_head);
+        end
+        cmd_start <= s_cmd_tlast;
+      end
+      if (cpl_fire && (order_q.size() != 0)) begin
+        void'(order_q.pop_front());
+      end
+    end
+  end
+
+  a_cpl_order :
+  assert property (@(posedge clk) disable iff (rst) cpl_fire |-> order_ok)
+  else $error("completion out of order or without a command");
+
+  // Nothing but burst rows and actions between a commit's arm and its view copy
+  logic commit_window;
+  logic upd_fire;
+  logic burst_op;
+
+  assign upd_fire = upd_valid && upd_ready;
+  assign burst_op = ((upd_target == `DFC_TGT_WCAM) && (upd_op == `DFC_UOP_WC_ROW) &&
+                     (upd_vis_we == 2'b00)) ||
+      ((upd_target == `DFC_TGT_RESOLVE) && (upd_op == `DFC_UOP_ACT_WRITE));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_window <= 1'b0;
+    end else if (view_copy) begin
+      commit_window <= 1'b0;
+    end else if (commit_valid) begin
+      commit_window <= 1'b1;
+    end
+  end
+
+  a_commit_quiet :
+  assert property (@(posedge clk) disable iff (rst) commit_window && upd_fire |-> burst_op)
+  else $error("update op other than a burst row or action while a commit is pending");
+
+  a_commit_single :
+  assert property (@(posedge clk) disable iff (rst) commit_window |-> !commit_valid)
+  else $error("second commit armed before the view copy");
+
+endmodule
+
+bind dfc_update dfc_update_checker u_update_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .s_cmd_tvalid(s_cmd_tvalid),
+    .s_cmd_tready(s_cmd_tready),
+    .s_cmd_tdata (s_cmd_tdata),
+    .s_cmd_tlast (s_cmd_tlast),
+    .m_cpl_tvalid(m_cpl_tvalid),
+    .m_cpl_tready(m_cpl_tready),
+    .m_cpl_tdata (m_cpl_tdata),
+    .commit_valid(commit_valid),
+    .view_copy   (view_copy),
+    .upd_valid   (upd_valid),
+    .upd_ready   (upd_ready),
+    .upd_target  (upd_target),
+    .upd_stage   (upd_stage),
+    .upd_op      (upd_op),
+    .upd_addr    (upd_addr),
+    .upd_vis_we  (upd_vis_we),
+    .upd_vis_val (upd_vis_val),
+    .upd_mask    (upd_mask),
+    .upd_data    (upd_data)
+);

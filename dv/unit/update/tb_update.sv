@@ -1,0 +1,1906 @@
+// Update engine testbench
+
+`timescale 1ns / 1ps
+`include "dfc_defs.vh"
+
+module tb_update;
+
+`ifdef TB_TRANSMIT
+  localparam int DIRECTION = 1;
+  localparam int NUM_STAGES = 1;
+  localparam int WC_RULES = 512;
+  localparam int EX_BUCKETS = 512;
+`else
+  localparam int DIRECTION = 0;
+  localparam int NUM_STAGES = 4;
+  localparam int WC_RULES = 1024;
+  localparam int EX_BUCKETS = 1024;
+`endif
+  localparam int LATENCY = `DFC_L(NUM_STAGES);
+  localparam int SEGMENTS = WC_RULES / `DFC_WC_SEG_RULES + `DFC_WC_SPARE_SEGS;
+  localparam int RULES = SEGMENTS * `DFC_WC_SEG_RULES;
+  localparam int STRIDES = `DFC_WC_STRIDES;
+  localparam int ROWS = `DFC_WC_ROWS;
+  localparam int STASH = `DFC_EX_STASH;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam real CLOCK_MHZ = 320.0;
+  localparam int NS_PER_CYCLE = 3;
+
+  // Cycle at which the update marker reaches each unit, counted from acceptance
+  localparam int AT_COMPRESS = `DFC_ING_LAT + `DFC_PARSE_LAT;
+  localparam int AT_STAGE0 = AT_COMPRESS + `DFC_CMP_LAT;
+  localparam int AT_EXACT = `DFC_KB_LAT;
+  localparam int AT_WCAM = `DFC_KB_LAT;
+  localparam int AT_RESOLVE = `DFC_KB_LAT + `DFC_WC_LAT;
+
+  typedef logic [`DFC_CMD_W-1:0] beat_t;
+  typedef logic [`DFC_ACT_W-1:0] action_t;
+  typedef logic [`DFC_EX_KEY_W-1:0] key_t;
+  typedef logic [`DFC_EXE_W-1:0] entry_t;
+
+  typedef struct {
+    logic [7:0]  opcode;
+    logic [7:0]  status;
+    logic [15:0] tag;
+    logic [31:0] info;
+  } completion_t;
+
+  // Clock, reset and time
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.5625 clk = ~clk;
+
+  int cycle = 0;
+  int reset_cycle = 0;
+  longint unsigned time_ns;
+  int errors = 0;
+  int checks = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  assign time_ns = 64'(cycle) * NS_PER_CYCLE;
+
+  // Device ports
+  logic                         s_cmd_tvalid;
+  logic                         s_cmd_tready;
+  logic [       `DFC_CMD_W-1:0] s_cmd_tdata;
+  logic                         s_cmd_tlast;
+  logic                         m_cpl_tvalid;
+  logic                         m_cpl_tready;
+  logic [       `DFC_CPL_W-1:0] m_cpl_tdata;
+  logic                         commit_valid;
+  logic [      `DFC_TIME_W-1:0] commit_time;
+  logic                         commit_switch;
+  logic                         active_epoch;
+  logic                         view_copy;
+  logic                         view_copy_epoch;
+  logic                         upd_valid;
+  logic [       `DFC_TGT_W-1:0] upd_target;
+  logic [                  1:0] upd_stage;
+  logic [    `DFC_UPD_OP_W-1:0] upd_op;
+  logic [  `DFC_UPD_ADDR_W-1:0] upd_addr;
+  logic [                  1:0] upd_vis_we;
+  logic [                  1:0] upd_vis_val;
+  logic [  `DFC_UPD_MASK_W-1:0] upd_mask;
+  logic [  `DFC_UPD_DATA_W-1:0] upd_data;
+  logic                         upd_ready;
+  logic                         upd_rsp_valid;
+  logic [   `DFC_UPD_RSP_W-1:0] upd_rsp_data;
+  logic [       `DFC_TGT_W-1:0] vq_target;
+  logic [                  1:0] vq_stage;
+  logic [  `DFC_UPD_ADDR_W-1:0] vq_addr;
+  logic [2*`DFC_WC_SEG_RULES-1:0] vq_vis;
+  logic                         ev_cmd_done;
+  logic [                  6:0] ev_cmd_err;
+  logic                         ev_commit;
+  logic                         ev_ex_refused;
+
+  dfc_update #(
+      .DIRECTION (DIRECTION),
+      .NUM_STAGES(NUM_STAGES),
+      .WC_RULES  (WC_RULES),
+      .EX_BUCKETS(EX_BUCKETS),
+      .L         (LATENCY)
+  ) u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .s_cmd_tvalid   (s_cmd_tvalid),
+      .s_cmd_tready   (s_cmd_tready),
+      .s_cmd_tdata    (s_cmd_tdata),
+      .s_cmd_tlast    (s_cmd_tlast),
+      .m_cpl_tvalid   (m_cpl_tvalid),
+      .m_cpl_tready   (m_cpl_tready),
+      .m_cpl_tdata    (m_cpl_tdata),
+      .commit_valid   (commit_valid),
+      .commit_time    (commit_time),
+      .commit_switch  (commit_switch),
+      .active_epoch   (active_epoch),
+      .view_copy      (view_copy),
+      .view_copy_epoch(view_copy_epoch),
+      .upd_valid      (upd_valid),
+      .upd_target     (upd_target),
+      .upd_stage      (upd_stage),
+      .upd_op         (upd_op),
+      .upd_addr       (upd_addr),
+      .upd_vis_we     (upd_vis_we),
+      .upd_vis_val    (upd_vis_val),
+      .upd_mask       (upd_mask),
+      .upd_data       (upd_data),
+      .upd_ready      (upd_ready),
+      .upd_rsp_valid  (upd_rsp_valid),
+      .upd_rsp_data   (upd_rsp_data),
+      .vq_target      (vq_target),
+      .vq_stage       (vq_stage),
+      .vq_addr        (vq_addr),
+      .vq_vis         (vq_vis),
+      .ev_cmd_done    (ev_cmd_done),
+      .ev_cmd_err     (ev_cmd_err),
+      .ev_commit      (ev_commit),
+      .ev_ex_refused  (ev_ex_refused)
+  );
+
+  task automatic fail(string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table models behind the update bus
+  // ---------------------------------------------------------------------------
+
+  logic [127:0] m_lpm_value[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [7:0] m_lpm_plen[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [7:0] m_lpm_class[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [1:0] m_lpm_vis[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [15:0] m_rng_low[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [15:0] m_rng_high[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [7:0] m_rng_class[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [1:0] m_rng_vis[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [`DFC_PROF_W-1:0] m_prof[NUM_STAGES][`DFC_GROUPS][2];
+  action_t m_def[NUM_STAGES][`DFC_GROUPS][2];
+  logic [63:0] m_rows[NUM_STAGES][SEGMENTS][STRIDES][ROWS];
+  logic [63:0] m_wc_vis[NUM_STAGES][SEGMENTS][2];
+  logic [4:0] m_segmap[NUM_STAGES][2][SEGMENTS];
+  action_t m_act[NUM_STAGES][RULES];
+  entry_t m_ex[int];
+  logic [1:0] m_ex_vis[int];
+  entry_t m_stash[NUM_STAGES][STASH];
+  logic [1:0] m_stash_vis[NUM_STAGES][STASH];
+  int m_latch[NUM_STAGES][2];
+  logic m_active;
+
+  // Rules made visible by a row write, whose actions may still follow in the same update slot
+  int row_vis_cycle[NUM_STAGES][SEGMENTS];
+  logic [63:0] row_vis_mask[NUM_STAGES][SEGMENTS];
+
+  // Bus traffic seen by the tests
+  int row_writes_in_commit;
+  int commit_window;
+  int switch_cycle;
+  int view_copies;
+  int bus_ops;
+
+  function automatic int place_index(int stage, int table_id, int bucket, int way);
+    return ((stage * 2 + table_id) * EX_BUCKETS + bucket) * `DFC_EX_WAYS + way;
+  endfunction
+
+  // Bucket indices of the exact model, chosen so that tests can aim keys at buckets
+  function automatic int bucket_of(key_t key, int table_id);
+    return table_id == 0 ? int'(key[9:0]) % EX_BUCKETS : int'(key[19:10]) % EX_BUCKETS;
+  endfunction
+
+  function automatic logic [1:0] onehot(logic epoch);
+    return epoch ? 2'b10 : 2'b01;
+  endfunction
+
+  function automatic logic [1:0] model_place_vis(int p);
+    return m_ex_vis.exists(p) ? m_ex_vis[p] : 2'b00;
+  endfunction
+
+  task automatic models_reset();
+    for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
+      for (int e = 0; e < `DFC_LPM_ENTRIES; e++) m_lpm_vis[t][e] = 2'b00;
+    end
+    for (int f = 0; f < `DFC_RNG_FIELDS; f++) begin
+      for (int e = 0; e < `DFC_RNG_ENTRIES; e++) m_rng_vis[f][e] = 2'b00;
+    end
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int g = 0; g < `DFC_GROUPS; g++) begin
+        m_prof[s][g][0] = '0;
+        m_prof[s][g][1] = '0;
+        m_def[s][g][0]  = '0;
+        m_def[s][g][1]  = '0;
+      end
+      for (int g = 0; g < SEGMENTS; g++) begin
+        m_wc_vis[s][g][0] = '0;
+        m_wc_vis[s][g][1] = '0;
+        m_segmap[s][0][g] = 5'(g);
+        m_segmap[s][1][g] = 5'(g);
+      end
+      for (int e = 0; e < STASH; e++) m_stash_vis[s][e] = 2'b00;
+      m_latch[s][0] = -1;
+      m_latch[s][1] = -1;
+    end
+    m_ex.delete();
+    m_ex_vis.delete();
+    m_active = 1'b0;
+  endtask
+
+  // Check a visibility write against the rule that only the shadow view changes
+  task automatic check_vis_write(string what, logic [1:0] old_vis, logic [1:0] we,
+                                 logic [1:0] val, bit move);
+    if (we[m_active] && !move) fail($sformatf("%s changes the active epoch's view", what));
+  endtask
+
+  task automatic model_search(int stage, key_t key, output logic [`DFC_UPD_RSP_W-1:0] rsp);
+    int b0 = bucket_of(key, 0);
+    int b1 = bucket_of(key, 1);
+    rsp = '0;
+    for (int t = 0; t < 2; t++) begin
+      for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+        int p = place_index(stage, t, t == 0 ? b0 : b1, w);
+        int bit_index = 4 * t + w;
+        logic [1:0] vis = model_place_vis(p);
+        if (m_ex.exists(p) && (m_ex[p][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key)) begin
+          rsp[`DFC_EXR_HIT+bit_index] = 1'b1;
+        end
+        rsp[`DFC_EXR_HIT_VIS+2*bit_index+:2] = vis;
+        rsp[`DFC_EXR_FREE+bit_index] = (vis == 2'b00);
+      end
+    end
+    rsp[`DFC_EXR_BKT0+:16] = 16'(b0);
+    rsp[`DFC_EXR_BKT1+:16] = 16'(b1);
+    for (int e = 0; e < STASH; e++) begin
+      if (m_stash[stage][e][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) begin
+        rsp[`DFC_EXR_STASH_HIT+e] = 1'b1;
+      end
+      rsp[`DFC_EXR_STASH_VIS+2*e+:2] = m_stash_vis[stage][e];
+      rsp[`DFC_EXR_STASH_FREE+e] = (m_stash_vis[stage][e] == 2'b00);
+    end
+    m_latch[stage][0] = b0;
+    m_latch[stage][1] = b1;
+  endtask
+
+  // Exact responses in flight
+  logic [`DFC_UPD_RSP_W-1:0] rsp_q[$];
+  int rsp_due_q[$];
+
+  task automatic apply_op();
+    int s = int'(upd_stage);
+    bus_ops++;
+    case (upd_target)
+      `DFC_TGT_COMPRESS: begin
+        if ((upd_op == `DFC_UOP_LPM_WRITE) || (upd_op == `DFC_UOP_LPM_VIS)) begin
+          int t = int'(upd_addr[8:5]);
+          int e = int'(upd_addr[4:0]);
+          if (t >= `DFC_LPM_TABLES) begin
+            fail($sformatf("LPM op on table %0d", t));
+            return;
+          end
+          check_vis_write("LPM op", m_lpm_vis[t][e], upd_vis_we, upd_vis_val, 0);
+          if (upd_op == `DFC_UOP_LPM_WRITE) begin
+            if (m_lpm_vis[t][e] != 2'b00) fail($sformatf("LPM write into visible entry %0d/%0d", t, e));
+            m_lpm_value[t][e] = upd_data[127:0];
+            m_lpm_plen[t][e]  = upd_data[135:128];
+            m_lpm_class[t][e] = upd_data[143:136];
+          end
+          for (int i = 0; i < 2; i++) if (upd_vis_we[i]) m_lpm_vis[t][e][i] = upd_vis_val[i];
+        end else if ((upd_op == `DFC_UOP_RNG_WRITE) || (upd_op == `DFC_UOP_RNG_VIS)) begin
+          int f = int'(upd_addr[4]);
+          int e = int'(upd_addr[3:0]);
+          check_vis_write("range op", m_rng_vis[f][e], upd_vis_we, upd_vis_val, 0);
+          if (upd_op == `DFC_UOP_RNG_WRITE) begin
+            if (m_rng_vis[f][e] != 2'b00) fail($sformatf("range write into visible entry %0d/%0d", f, e));
+            m_rng_low[f][e]   = upd_data[15:0];
+            m_rng_high[f][e]  = upd_data[31:16];
+            m_rng_class[f][e] = upd_data[39:32];
+          end
+          for (int i = 0; i < 2; i++) if (upd_vis_we[i]) m_rng_vis[f][e][i] = upd_vis_val[i];
+        end else begin
+          fail($sformatf("unknown compress op %0d", upd_op));
+        end
+      end
+      `DFC_TGT_KEYBUILD: begin
+        if (upd_op != `DFC_UOP_PROF_WRITE) fail("unknown keybuild op");
+        check_vis_write("profile write", 2'b00, upd_vis_we, upd_vis_val, 0);
+        for (int i = 0; i < 2; i++) begin
+          if (upd_vis_we[i]) m_prof[s][upd_addr[3:0]][i] = upd_data[`DFC_PROF_W-1:0];
+        end
+      end
+      `DFC_TGT_WCAM: begin
+        int g = int'(upd_addr[8:4]);
+        if (upd_op == `DFC_UOP_WC_SEGSWAP) begin
+          int a = int'(upd_addr[4:0]);
+          int b = int'(upd_addr[9:5]);
+          check_vis_write("segment swap", 2'b00, upd_vis_we, upd_vis_val, 0);
+          for (int i = 0; i < 2; i++) begin
+            if (upd_vis_we[i]) begin
+              logic [4:0] keep = m_segmap[s][i][a];
+              m_segmap[s][i][a] = m_segmap[s][i][b];
+              m_segmap[s][i][b] = keep;
+            end
+          end
+        end else begin
+          if (g >= SEGMENTS) begin
+            fail($sformatf("wcam op on segment %0d", g));
+            return;
+          end
+          check_vis_write("wcam op", 2'b00, upd_vis_we, upd_vis_val, 0);
+          if (upd_op == `DFC_UOP_WC_ROW) begin
+            if (|(upd_mask & (m_wc_vis[s][g][0] | m_wc_vis[s][g][1]))) begin
+              fail($sformatf("row write into visible rules of segment %0d", g));
+            end
+            for (int k = 0; k < STRIDES; k++) begin
+              m_rows[s][g][k][upd_addr[3:0]] = (m_rows[s][g][k][upd_addr[3:0]] & ~upd_mask) |
+                  (upd_data[64*k+:64] & upd_mask);
+            end
+          end else if (upd_op != `DFC_UOP_WC_VIS) begin
+            fail("unknown wcam op");
+          end
+          if ((upd_op == `DFC_UOP_WC_ROW) && (upd_vis_we != 2'b00)) begin
+            row_vis_cycle[s][g] = cycle;
+            row_vis_mask[s][g] = upd_mask;
+          end
+          for (int i = 0; i < 2; i++) begin
+            if (upd_vis_we[i]) begin
+              m_wc_vis[s][g][i] = upd_vis_val[i] ? (m_wc_vis[s][g][i] | upd_mask) :
+                  (m_wc_vis[s][g][i] & ~upd_mask);
+            end
+          end
+        end
+      end
+      `DFC_TGT_RESOLVE: begin
+        if (upd_op == `DFC_UOP_ACT_WRITE) begin
+          int base = int'(upd_addr[10:0]);
+          if (base % 4 != 0) fail("action write not aligned to 4");
+          for (int b = 0; b < 4; b++) begin
+            if (upd_mask[b]) begin
+              int g = (base + b) / 64;
+              bit same_slot = (row_vis_cycle[s][g] == cycle - (AT_RESOLVE - AT_WCAM)) &&
+                  row_vis_mask[s][g][(base+b)%64];
+              if ((m_wc_vis[s][g][0][(base+b)%64] || m_wc_vis[s][g][1][(base+b)%64]) && !same_slot) begin
+                fail($sformatf("action write into visible rule %0d", base + b));
+              end
+              m_act[s][base+b] = upd_data[96*b+:96];
+            end
+          end
+        end else if (upd_op == `DFC_UOP_DEF_WRITE) begin
+          check_vis_write("default write", 2'b00, upd_vis_we, upd_vis_val, 0);
+          for (int i = 0; i < 2; i++) begin
+            if (upd_vis_we[i]) m_def[s][upd_addr[3:0]][i] = upd_data[`DFC_ACT_W-1:0];
+          end
+        end else begin
+          fail("unknown resolve op");
+        end
+      end
+      `DFC_TGT_EXACT: begin
+        logic [`DFC_UPD_RSP_W-1:0] rsp;
+        int t = int'(upd_addr[15]);
+        int w = int'(upd_addr[14:13]);
+        int b = int'(upd_addr[9:0]);
+        int e = int'(upd_addr[3:0]);
+        int p = place_index(s, t, b, w);
+        bit respond = 0;
+        rsp = '0;
+        case (upd_op)
+          `DFC_UOP_EX_SEARCH: begin
+            model_search(s, upd_data[`DFC_EX_KEY_W-1:0], rsp);
+            respond = 1;
+          end
+          `DFC_UOP_EX_WRITE: begin
+            bit move = (upd_vis_we == 2'b11);
+            if (m_latch[s][t] != b) fail($sformatf("EX_WRITE to bucket %0d not latched", b));
+            if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
+            check_vis_write("EX_WRITE", model_place_vis(p), upd_vis_we, upd_vis_val, move);
+            if (move && (upd_vis_val != 2'b11)) fail("move-back write without both bits");
+            m_ex[p] = upd_data[`DFC_EXE_W-1:0];
+            m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+          end
+          `DFC_UOP_EX_VIS: begin
+            check_vis_write("EX_VIS", model_place_vis(p), upd_vis_we, upd_vis_val, 0);
+            m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+          end
+          `DFC_UOP_EX_STASH_WR: begin
+            if (m_stash_vis[s][e] != 2'b00) fail("EX_STASH_WR into a visible entry");
+            check_vis_write("EX_STASH_WR", m_stash_vis[s][e], upd_vis_we, upd_vis_val, 0);
+            m_stash[s][e] = upd_data[`DFC_EXE_W-1:0];
+            m_stash_vis[s][e] = (m_stash_vis[s][e] & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+          end
+          `DFC_UOP_EX_STASH_VIS: begin
+            bit move = (upd_vis_we == 2'b11);
+            if (move) begin
+              // A move-back clears the stash entry only once the copy is visible in a way
+              key_t key = m_stash[s][e][`DFC_EXE_KEY+:`DFC_EX_KEY_W];
+              bit found = 0;
+              for (int tt = 0; tt < 2; tt++) begin
+                for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
+                  int pp = place_index(s, tt, bucket_of(key, tt), ww);
+                  if (m_ex.exists(pp) && (m_ex[pp][`DFC_EXE_ALT-1:0] === m_stash[s][e][`DFC_EXE_ALT-1:0]) && (model_place_vis(pp) == 2'b11)) begin
+                    found = 1;
+                  end
+                end
+              end
+              if (!found) fail("stash entry cleared before its copy is visible");
+            end
+            check_vis_write("EX_STASH_VIS", m_stash_vis[s][e], upd_vis_we, upd_vis_val, move);
+            m_stash_vis[s][e] = (m_stash_vis[s][e] & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+          end
+          `DFC_UOP_EX_STASH_RD: begin
+            rsp[`DFC_EXE_W-1:0] = m_stash[s][e];
+            rsp[`DFC_EXE_W+:2] = m_stash_vis[s][e];
+            respond = 1;
+          end
+          default: fail($sformatf("unexpected exact op %0d", upd_op));
+        endcase
+        if (respond) begin
+          rsp_q.push_back(rsp);
+          rsp_due_q.push_back(cycle + `DFC_EX_LAT - 1);
+        end
+      end
+      default: fail($sformatf("update op to target %0d", upd_target));
+    endcase
+  endtask
+
+  task automatic model_view_copy(logic epoch);
+    logic other = !epoch;
+    for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
+      for (int e = 0; e < `DFC_LPM_ENTRIES; e++) m_lpm_vis[t][e][other] = m_lpm_vis[t][e][epoch];
+    end
+    for (int f = 0; f < `DFC_RNG_FIELDS; f++) begin
+      for (int e = 0; e < `DFC_RNG_ENTRIES; e++) m_rng_vis[f][e][other] = m_rng_vis[f][e][epoch];
+    end
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int g = 0; g < `DFC_GROUPS; g++) begin
+        m_prof[s][g][other] = m_prof[s][g][epoch];
+        m_def[s][g][other]  = m_def[s][g][epoch];
+      end
+      for (int g = 0; g < SEGMENTS; g++) begin
+        m_wc_vis[s][g][other] = m_wc_vis[s][g][epoch];
+        m_segmap[s][other][g] = m_segmap[s][epoch][g];
+      end
+      for (int e = 0; e < STASH; e++) m_stash_vis[s][e][other] = m_stash_vis[s][e][epoch];
+    end
+    foreach (m_ex_vis[p]) m_ex_vis[p][other] = m_ex_vis[p][epoch];
+  endtask
+
+  function automatic logic [2*`DFC_WC_SEG_RULES-1:0] model_query(logic [`DFC_TGT_W-1:0] target,
+                                                                   int stage, int addr);
+    logic [2*`DFC_WC_SEG_RULES-1:0] vis = '0;
+    if (target == `DFC_TGT_COMPRESS) begin
+      if (addr[4]) begin
+        if (addr[3:0] < `DFC_RNG_FIELDS) begin
+          for (int e = 0; e < `DFC_RNG_ENTRIES; e++) vis[2*e+:2] = m_rng_vis[addr[3:0]][e];
+        end
+      end else if (addr[3:0] < `DFC_LPM_TABLES) begin
+        for (int e = 0; e < `DFC_LPM_ENTRIES; e++) vis[2*e+:2] = m_lpm_vis[addr[3:0]][e];
+      end
+    end else if ((target == `DFC_TGT_WCAM) && (stage < NUM_STAGES) && (addr < SEGMENTS)) begin
+      for (int r = 0; r < `DFC_WC_SEG_RULES; r++) begin
+        vis[2*r]   = m_wc_vis[stage][addr][0][r];
+        vis[2*r+1] = m_wc_vis[stage][addr][1][r];
+      end
+    end
+    return vis;
+  endfunction
+
+  // Marker position of each unit
+  function automatic bit marker_at(int offset);
+    int accepted = cycle - offset;
+    int position;
+    if (accepted < reset_cycle) return 0;
+    position = (accepted - reset_cycle) % `DFC_SLOT_FRAME;
+    return (position == int'(`DFC_SLOT_UPD_A)) || (position == int'(`DFC_SLOT_UPD_B));
+  endfunction
+
+  always @(negedge clk) begin
+    int stage_at;
+    bit ready = 0;
+    stage_at = AT_STAGE0 + `DFC_STAGE_LAT * int'(upd_stage);
+    if (!rst && upd_valid && (int'(upd_stage) < NUM_STAGES || upd_target == `DFC_TGT_COMPRESS)) begin
+      case (upd_target)
+        `DFC_TGT_COMPRESS: ready = marker_at(AT_COMPRESS);
+        `DFC_TGT_KEYBUILD: ready = marker_at(stage_at);
+        `DFC_TGT_EXACT:    ready = marker_at(stage_at + AT_EXACT);
+        `DFC_TGT_WCAM:     ready = marker_at(stage_at + AT_WCAM);
+        `DFC_TGT_RESOLVE:  ready = marker_at(stage_at + AT_RESOLVE);
+        default:           ready = 0;
+      endcase
+    end
+    upd_ready <= ready;
+  end
+
+  // Ingress commit model
+  logic armed;
+  longint unsigned armed_time;
+  int hold_cycles;
+  longint unsigned expected_times[$];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      vq_vis        <= '0;
+      upd_rsp_valid <= 1'b0;
+      upd_rsp_data  <= '0;
+      commit_switch <= 1'b0;
+      active_epoch  <= 1'b0;
+      armed         <= 1'b0;
+      rsp_q.delete();
+      rsp_due_q.delete();
+      commit_window <= 0;
+    end else begin
+      vq_vis <= model_query(vq_target, int'(vq_stage), int'(vq_addr));
+
+      upd_rsp_valid <= 1'b0;
+      if ((rsp_due_q.size() != 0) && (rsp_due_q[0] <= cycle)) begin
+        upd_rsp_valid <= 1'b1;
+        upd_rsp_data  <= rsp_q.pop_front();
+        void'(rsp_due_q.pop_front());
+      end
+
+      if (upd_valid && upd_ready) begin
+        if (commit_window && (upd_target == `DFC_TGT_WCAM) && (upd_op == `DFC_UOP_WC_ROW)) begin
+          row_writes_in_commit++;
+        end
+        apply_op();
+      end
+
+      if (view_copy) begin
+        view_copies++;
+        if (view_copy_epoch !== m_active) fail("view copy of the wrong epoch");
+        if (cycle != switch_cycle + LATENCY) begin
+          fail($sformatf("view copy %0d cycles after the switch, expected %0d", cycle - switch_cycle,
+                         LATENCY));
+        end
+        model_view_copy(view_copy_epoch);
+        commit_window <= 0;
+      end
+
+      commit_switch <= 1'b0;
+      if (commit_valid) begin
+        if (armed) fail("commit armed twice");
+        if (expected_times.size() == 0) begin
+          fail("commit armed without a COMMIT command");
+        end else begin
+          longint unsigned want = expected_times.pop_front();
+          if (commit_time !== want) fail($sformatf("commit time %0d, expected %0d", commit_time, want));
+        end
+        armed <= 1'b1;
+        armed_time <= commit_time;
+        hold_cycles <= $urandom_range(3);
+        commit_window <= 1;
+      end else if (armed && (time_ns >= armed_time)) begin
+        if (hold_cycles != 0) begin
+          hold_cycles <= hold_cycles - 1;
+        end else begin
+          armed <= 1'b0;
+          commit_switch <= 1'b1;
+          active_epoch <= !active_epoch;
+          m_active <= !m_active;
+          switch_cycle <= cycle + 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the command semantics
+  // ---------------------------------------------------------------------------
+
+  logic [127:0] r_lpm_value[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [7:0] r_lpm_plen[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [7:0] r_lpm_class[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [1:0] r_lpm_vis[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
+  logic [15:0] r_rng_low[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [15:0] r_rng_high[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [7:0] r_rng_class[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [1:0] r_rng_vis[`DFC_RNG_FIELDS][`DFC_RNG_ENTRIES];
+  logic [`DFC_PROF_W-1:0] r_prof[NUM_STAGES][`DFC_GROUPS][2];
+  action_t r_def[NUM_STAGES][`DFC_GROUPS][2];
+  logic [`DFC_WC_KEY_W-1:0] r_wc_value[NUM_STAGES][RULES];
+  logic [`DFC_WC_KEY_W-1:0] r_wc_mask[NUM_STAGES][RULES];
+  action_t r_act[NUM_STAGES][RULES];
+  logic [1:0] r_wc_vis[NUM_STAGES][RULES];
+  logic [4:0] r_segmap[NUM_STAGES][2][SEGMENTS];
+  entry_t r_ex[int];
+  logic [1:0] r_ex_vis[int];
+  entry_t r_stash[NUM_STAGES][STASH];
+  logic [1:0] r_stash_vis[NUM_STAGES][STASH];
+  logic r_active;
+
+  task automatic reference_reset();
+    for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
+      for (int e = 0; e < `DFC_LPM_ENTRIES; e++) r_lpm_vis[t][e] = 2'b00;
+    end
+    for (int f = 0; f < `DFC_RNG_FIELDS; f++) begin
+      for (int e = 0; e < `DFC_RNG_ENTRIES; e++) r_rng_vis[f][e] = 2'b00;
+    end
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int g = 0; g < `DFC_GROUPS; g++) begin
+        r_prof[s][g][0] = '0;
+        r_prof[s][g][1] = '0;
+        r_def[s][g][0]  = '0;
+        r_def[s][g][1]  = '0;
+      end
+      for (int r = 0; r < RULES; r++) r_wc_vis[s][r] = 2'b00;
+      for (int g = 0; g < SEGMENTS; g++) begin
+        r_segmap[s][0][g] = 5'(g);
+        r_segmap[s][1][g] = 5'(g);
+      end
+      for (int e = 0; e < STASH; e++) r_stash_vis[s][e] = 2'b00;
+    end
+    r_ex.delete();
+    r_ex_vis.delete();
+    r_active = 1'b0;
+  endtask
+
+  function automatic logic [1:0] ref_place_vis(int p);
+    return r_ex_vis.exists(p) ? r_ex_vis[p] : 2'b00;
+  endfunction
+
+  function automatic bit action_bad(action_t action, int stage);
+    int jump_stage = int'(action[`DFC_ACT_JUMP_STAGE+:2]);
+    int bank = int'(action[`DFC_ACT_CNT+12+:2]);
+    int queue = int'(action[`DFC_ACT_QUEUE+:`DFC_ACT_QUEUE_W]);
+    if (action[`DFC_ACT_JUMP_V] && ((jump_stage <= stage) || (jump_stage >= NUM_STAGES))) return 1;
+    if ((DIRECTION == 0) && action[`DFC_ACT_CNT_V] && (bank != stage)) return 1;
+    if ((action[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) && (queue >= 64)) return 1;
+    return 0;
+  endfunction
+
+  function automatic int lpm_field_width(int table_id);
+    case (table_id)
+      0, 3: return 16;
+      1, 4: return 8;
+      2, 5: return 6;
+      6, 7: return 32;
+      8, 9: return 128;
+      10: return 32;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int lpm_class_width(int table_id);
+    case (table_id)
+      0, 1, 3, 4: return 4;
+      2, 5: return 3;
+      6, 7, 8, 9: return 8;
+      default: return 6;
+    endcase
+  endfunction
+
+  function automatic int expected_beats(beat_t b0, output bit known);
+    known = 1;
+    case (b0[7:0])
+      `DFC_OP_NOP, `DFC_OP_DEFAULT, `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE,
+      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT:
+      return 1;
+      `DFC_OP_PROFILE: return 4;
+      `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE: return 2;
+      `DFC_OP_WC_BURST: return 1 + 2 * int'(b0[86:80]);
+      default: begin
+        known = 0;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function automatic bit per_stage_op(logic [7:0] op);
+    return op inside {`DFC_OP_PROFILE, `DFC_OP_DEFAULT, `DFC_OP_WC_BURST, `DFC_OP_WC_DELETE,
+                      `DFC_OP_WC_SEGSWAP, `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE};
+  endfunction
+
+  function automatic bit arguments_bad(beat_t beats[$]);
+    beat_t b0 = beats[0];
+    logic [7:0] op = b0[7:0];
+    int stage = int'(b0[33:32]);
+    if (per_stage_op(op) && (stage >= NUM_STAGES)) return 1;
+    case (op)
+      `DFC_OP_PROFILE: begin
+        logic [767:0] profile = {beats[3], beats[2], beats[1]};
+        for (int j = 0; j < `DFC_EX_SEL_N; j++) if (profile[8*j+:8] >= 176) return 1;
+        if (profile[767:763] != 0) return 1;
+      end
+      `DFC_OP_DEFAULT: return action_bad(b0[191:96], stage);
+      `DFC_OP_LPM_WRITE: begin
+        int t = int'(b0[67:64]);
+        int cls = int'(b0[95:88]);
+        if (t >= 12) return 1;
+        if (int'(b0[87:80]) > lpm_field_width(t)) return 1;
+        if ((cls == 0) || (cls >= (1 << lpm_class_width(t)))) return 1;
+      end
+      `DFC_OP_LPM_DELETE: if (int'(b0[67:64]) >= 12) return 1;
+      `DFC_OP_RNG_WRITE: begin
+        int cls = int'(b0[87:80]);
+        if (b0[111:96] > b0[127:112]) return 1;
+        if ((cls == 0) || (cls >= 32)) return 1;
+      end
+      `DFC_OP_WC_BURST: begin
+        int n = int'(b0[86:80]);
+        if (int'(b0[68:64]) >= SEGMENTS) return 1;
+        if ((n == 0) || (int'(b0[77:72]) + n > 64)) return 1;
+        for (int i = 0; i < n; i++) if (action_bad(beats[2*i+2][95:0], stage)) return 1;
+      end
+      `DFC_OP_WC_DELETE: begin
+        if (int'(b0[68:64]) >= SEGMENTS) return 1;
+        if (b0[191:128] == 0) return 1;
+      end
+      `DFC_OP_WC_SEGSWAP: begin
+        if ((int'(b0[68:64]) >= SEGMENTS) || (int'(b0[76:72]) >= SEGMENTS)) return 1;
+      end
+      `DFC_OP_EX_INSERT: return action_bad(beats[1][223:128], stage);
+      default: return 0;
+    endcase
+    return 0;
+  endfunction
+
+  task automatic reference_commit();
+    logic epoch;
+    r_active = !r_active;
+    epoch = r_active;
+    for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
+      for (int e = 0; e < `DFC_LPM_ENTRIES; e++) r_lpm_vis[t][e][!epoch] = r_lpm_vis[t][e][epoch];
+    end
+    for (int f = 0; f < `DFC_RNG_FIELDS; f++) begin
+      for (int e = 0; e < `DFC_RNG_ENTRIES; e++) r_rng_vis[f][e][!epoch] = r_rng_vis[f][e][epoch];
+    end
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int g = 0; g < `DFC_GROUPS; g++) begin
+        r_prof[s][g][!epoch] = r_prof[s][g][epoch];
+        r_def[s][g][!epoch]  = r_def[s][g][epoch];
+      end
+      for (int r = 0; r < RULES; r++) r_wc_vis[s][r][!epoch] = r_wc_vis[s][r][epoch];
+      for (int g = 0; g < SEGMENTS; g++) r_segmap[s][!epoch][g] = r_segmap[s][epoch][g];
+      for (int e = 0; e < STASH; e++) r_stash_vis[s][e][!epoch] = r_stash_vis[s][e][epoch];
+    end
+    foreach (r_ex_vis[p]) r_ex_vis[p][!epoch] = r_ex_vis[p][epoch];
+
+    // Stash entries return to a free way of their buckets, lowest entry first
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int e = 0; e < STASH; e++) begin
+        if (r_stash_vis[s][e] == 2'b11) begin
+          key_t key = r_stash[s][e][`DFC_EXE_KEY+:`DFC_EX_KEY_W];
+          bit placed = 0;
+          for (int t = 0; t < 2 && !placed; t++) begin
+            for (int w = 0; w < `DFC_EX_WAYS && !placed; w++) begin
+              int p = place_index(s, t, bucket_of(key, t), w);
+              if (ref_place_vis(p) == 2'b00) begin
+                entry_t entry = r_stash[s][e];
+                entry[`DFC_EXE_ALT+:`DFC_EX_ALT_W] = `DFC_EX_ALT_W'(bucket_of(key, 1 - t));
+                r_ex[p] = entry;
+                r_ex_vis[p] = 2'b11;
+                r_stash_vis[s][e] = 2'b00;
+                placed = 1;
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Execute one command on the reference and give its completion
+  task automatic reference_exec(beat_t beats[$], output logic [7:0] status, output logic [31:0] info);
+    beat_t b0 = beats[0];
+    logic [7:0] op = b0[7:0];
+    int stage = int'(b0[33:32]);
+    logic shadow = !r_active;
+    bit known;
+    int want;
+    status = `DFC_ST_OK;
+    info = '0;
+    want = expected_beats(b0, known);
+    if (!known || (op inside {`DFC_OP_CNT_READ, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_KEY,
+                              `DFC_OP_RSS_TABLE})) begin
+      status = `DFC_ST_BAD_OPCODE;
+      return;
+    end
+    if ((int'(b0[15:8]) != want) || (beats.size() != want)) begin
+      status = `DFC_ST_BAD_BEATS;
+      return;
+    end
+    if (arguments_bad(beats)) begin
+      status = `DFC_ST_BAD_ARG;
+      return;
+    end
+    case (op)
+      `DFC_OP_PROFILE: begin
+        logic [767:0] profile = {beats[3], beats[2], beats[1]};
+        r_prof[stage][b0[67:64]][shadow] = profile[`DFC_PROF_W-1:0];
+      end
+      `DFC_OP_DEFAULT: r_def[stage][b0[67:64]][shadow] = b0[191:96];
+      `DFC_OP_LPM_WRITE: begin
+        int t = int'(b0[67:64]);
+        int e = int'(b0[76:72]);
+        if (r_lpm_vis[t][e] != 2'b00) begin
+          status = `DFC_ST_VISIBLE;
+        end else begin
+          r_lpm_value[t][e] = b0[223:96];
+          r_lpm_plen[t][e] = b0[87:80];
+          r_lpm_class[t][e] = b0[95:88];
+          r_lpm_vis[t][e][shadow] = 1'b1;
+        end
+      end
+      `DFC_OP_LPM_DELETE: begin
+        int t = int'(b0[67:64]);
+        int e = int'(b0[76:72]);
+        if (!r_lpm_vis[t][e][shadow]) status = `DFC_ST_MISSING;
+        else r_lpm_vis[t][e][shadow] = 1'b0;
+      end
+      `DFC_OP_RNG_WRITE: begin
+        int f = int'(b0[64]);
+        int e = int'(b0[75:72]);
+        if (r_rng_vis[f][e] != 2'b00) begin
+          status = `DFC_ST_VISIBLE;
+        end else begin
+          r_rng_low[f][e] = b0[111:96];
+          r_rng_high[f][e] = b0[127:112];
+          r_rng_class[f][e] = b0[87:80];
+          r_rng_vis[f][e][shadow] = 1'b1;
+        end
+      end
+      `DFC_OP_RNG_DELETE: begin
+        int f = int'(b0[64]);
+        int e = int'(b0[75:72]);
+        if (!r_rng_vis[f][e][shadow]) status = `DFC_ST_MISSING;
+        else r_rng_vis[f][e][shadow] = 1'b0;
+      end
+      `DFC_OP_WC_BURST: begin
+        int base = int'(b0[68:64]) * 64 + int'(b0[77:72]);
+        int n = int'(b0[86:80]);
+        for (int i = 0; i < n; i++) if (r_wc_vis[stage][base+i] != 2'b00) status = `DFC_ST_VISIBLE;
+        if (status == `DFC_ST_OK) begin
+          for (int i = 0; i < n; i++) begin
+            r_wc_value[stage][base+i] = beats[2*i+1][95:0];
+            r_wc_mask[stage][base+i] = beats[2*i+1][191:96];
+            r_act[stage][base+i] = beats[2*i+2][95:0];
+            r_wc_vis[stage][base+i][shadow] = 1'b1;
+          end
+        end
+      end
+      `DFC_OP_WC_DELETE: begin
+        int base = int'(b0[68:64]) * 64;
+        for (int r = 0; r < 64; r++) begin
+          if (b0[128+r] && !r_wc_vis[stage][base+r][shadow]) status = `DFC_ST_MISSING;
+        end
+        if (status == `DFC_ST_OK) begin
+          for (int r = 0; r < 64; r++) if (b0[128+r]) r_wc_vis[stage][base+r][shadow] = 1'b0;
+        end
+      end
+      `DFC_OP_WC_SEGSWAP: begin
+        int a = int'(b0[68:64]);
+        int b = int'(b0[76:72]);
+        logic [4:0] keep = r_segmap[stage][shadow][a];
+        r_segmap[stage][shadow][a] = r_segmap[stage][shadow][b];
+        r_segmap[stage][shadow][b] = keep;
+      end
+      `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE: begin
+        key_t key = {beats[1][127:0], b0[255:64]};
+        action_t action = beats[1][223:128];
+        int buckets[2];
+        int found_t = -1;
+        int found_w = -1;
+        buckets[0] = bucket_of(key, 0);
+        buckets[1] = bucket_of(key, 1);
+        for (int t = 0; t < 3 && found_t < 0; t++) begin
+          for (int w = 0; w < (t == 2 ? STASH : `DFC_EX_WAYS) && found_t < 0; w++) begin
+            if (t == 2) begin
+              if ((r_stash[stage][w][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) &&
+                  r_stash_vis[stage][w][shadow]) begin
+                found_t = t;
+                found_w = w;
+              end
+            end else begin
+              int p = place_index(stage, t, buckets[t], w);
+              if (r_ex.exists(p) && (r_ex[p][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) &&
+                  ref_place_vis(p)[shadow]) begin
+                found_t = t;
+                found_w = w;
+              end
+            end
+          end
+        end
+        if (op == `DFC_OP_EX_DELETE) begin
+          if (found_t < 0) begin
+            status = `DFC_ST_MISSING;
+          end else if (found_t == 2) begin
+            r_stash_vis[stage][found_w][shadow] = 1'b0;
+            info = {16'd0, 12'(found_w), 2'd0, 2'd2};
+          end else begin
+            int p = place_index(stage, found_t, buckets[found_t], found_w);
+            r_ex_vis[p][shadow] = 1'b0;
+            info = {16'd0, 12'(buckets[found_t]), 2'(found_w), 2'(found_t)};
+          end
+        end else if (found_t >= 0) begin
+          status = `DFC_ST_EXISTS;
+        end else begin
+          bit placed = 0;
+          entry_t entry = '0;
+          entry[`DFC_EXE_KEY+:`DFC_EX_KEY_W] = key;
+          entry[`DFC_EXE_ACT+:`DFC_ACT_W] = action;
+          for (int t = 0; t < 2 && !placed; t++) begin
+            for (int w = 0; w < `DFC_EX_WAYS && !placed; w++) begin
+              int p = place_index(stage, t, buckets[t], w);
+              if (ref_place_vis(p) == 2'b00) begin
+                entry[`DFC_EXE_ALT+:`DFC_EX_ALT_W] = `DFC_EX_ALT_W'(buckets[1-t]);
+                r_ex[p] = entry;
+                r_ex_vis[p] = onehot(shadow);
+                info = {16'd0, 12'(buckets[t]), 2'(w), 2'(t)};
+                placed = 1;
+              end
+            end
+          end
+          for (int e = 0; e < STASH && !placed; e++) begin
+            if (r_stash_vis[stage][e] == 2'b00) begin
+              entry[`DFC_EXE_ALT+:`DFC_EX_ALT_W] = `DFC_EX_ALT_W'(buckets[0]);
+              r_stash[stage][e] = entry;
+              r_stash_vis[stage][e] = onehot(shadow);
+              info = {16'd0, 12'(e), 2'd0, 2'd2};
+              placed = 1;
+            end
+          end
+          if (!placed) status = `DFC_ST_STASH_FULL;
+        end
+      end
+      `DFC_OP_COMMIT: begin
+        expected_times.push_back(b0[127:64]);
+        reference_commit();
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command driver, completion monitor and comparisons
+  // ---------------------------------------------------------------------------
+
+  beat_t drive_data_q[$];
+  bit drive_last_q[$];
+  completion_t expected_q[$];
+  int completion_cycles[$];
+  int gap_percent = 0;
+  int stall_percent = 0;
+  int tag_counter = 0;
+  int completions = 0;
+  int events_done = 0;
+  int events_err[7];
+  int events_commit = 0;
+  int events_refused = 0;
+  int expected_err[7];
+  int expected_commits = 0;
+  int expected_refused = 0;
+  int expected_done = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_cmd_tvalid <= (drive_data_q.size() != 0);
+      if (drive_data_q.size() != 0) begin
+        s_cmd_tdata <= drive_data_q[0];
+        s_cmd_tlast <= drive_last_q[0];
+      end
+      m_cpl_tready <= 1'b0;
+    end else begin
+      if (!s_cmd_tvalid || s_cmd_tready) begin
+        if ((s_cmd_tvalid && s_cmd_tready)) begin
+          void'(drive_data_q.pop_front());
+          void'(drive_last_q.pop_front());
+        end
+        if ((drive_data_q.size() != 0) && ($urandom_range(99) >= gap_percent)) begin
+          s_cmd_tvalid <= 1'b1;
+          s_cmd_tdata  <= drive_data_q[0];
+          s_cmd_tlast  <= drive_last_q[0];
+        end else begin
+          s_cmd_tvalid <= 1'b0;
+          s_cmd_tdata  <= {8{$urandom()}};
+          s_cmd_tlast  <= $urandom_range(1);
+        end
+      end
+      m_cpl_tready <= ($urandom_range(99) >= stall_percent);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (m_cpl_tvalid && m_cpl_tready) begin
+        completion_t want;
+        completions++;
+        completion_cycles.push_back(cycle);
+        if (expected_q.size() == 0) begin
+          fail($sformatf("completion %h with none expected", m_cpl_tdata[63:0]));
+        end else begin
+          want = expected_q.pop_front();
+          checks++;
+          if ((m_cpl_tdata[7:0] !== want.opcode) || (m_cpl_tdata[15:8] !== want.status) ||
+              (m_cpl_tdata[31:16] !== want.tag) || (m_cpl_tdata[63:32] !== want.info) ||
+              (m_cpl_tdata[255:64] !== '0)) begin
+            fail($sformatf(
+                 "completion op %h status %0d tag %0d info %h, expected op %h status %0d tag %0d info %h",
+                 m_cpl_tdata[7:0], m_cpl_tdata[15:8], m_cpl_tdata[31:16], m_cpl_tdata[63:32],
+                 want.opcode, want.status, want.tag, want.info));
+          end
+        end
+      end
+      if (ev_cmd_done) events_done++;
+      for (int i = 0; i < 7; i++) if (ev_cmd_err[i]) events_err[i]++;
+      if (ev_commit) events_commit++;
+      if (ev_ex_refused) events_refused++;
+    end
+  end
+
+  // Send one command and queue its completion
+  task automatic send(beat_t beats[$], output logic [7:0] status);
+    completion_t want;
+    logic [31:0] info;
+    reference_exec(beats, status, info);
+    want.opcode = beats[0][7:0];
+    want.status = status;
+    want.tag = beats[0][31:16];
+    want.info = info;
+    expected_q.push_back(want);
+    expected_done++;
+    if (status != `DFC_ST_OK) expected_err[status-1]++;
+    if ((want.opcode == `DFC_OP_COMMIT) && (status == `DFC_ST_OK)) expected_commits++;
+    if (status == `DFC_ST_STASH_FULL) expected_refused++;
+    foreach (beats[i]) begin
+      drive_data_q.push_back(beats[i]);
+      drive_last_q.push_back(i == beats.size() - 1);
+    end
+  endtask
+
+  task automatic expect_status(beat_t beats[$], logic [7:0] want, string what);
+    logic [7:0] status;
+    send(beats, status);
+    checks++;
+    if (status !== want) fail($sformatf("%s: reference gives status %0d, test expects %0d", what, status, want));
+  endtask
+
+  function automatic beat_t header(logic [7:0] op, int beats, int stage);
+    beat_t b = '0;
+    b[7:0] = op;
+    b[15:8] = 8'(beats);
+    b[31:16] = 16'(tag_counter);
+    b[33:32] = 2'(stage);
+    tag_counter++;
+    return b;
+  endfunction
+
+  // Wait until every command sent has completed
+  task automatic drain(int limit = 200000);
+    int start = cycle;
+    while ((expected_q.size() != 0) || (drive_data_q.size() != 0) || upd_valid ||
+           (rsp_q.size() != 0)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("drain timed out with %0d completions outstanding", expected_q.size()));
+        return;
+      end
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Compare every visible place of the models with the reference
+  task automatic compare_tables(string where);
+    int errors_before = errors;
+    for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
+      for (int e = 0; e < `DFC_LPM_ENTRIES; e++) begin
+        if (m_lpm_vis[t][e] !== r_lpm_vis[t][e]) fail($sformatf("%s: LPM %0d/%0d visibility", where, t, e));
+        else if ((r_lpm_vis[t][e] != 0) && ((m_lpm_value[t][e] !== r_lpm_value[t][e]) ||
+                 (m_lpm_plen[t][e] !== r_lpm_plen[t][e]) || (m_lpm_class[t][e] !== r_lpm_class[t][e])))
+          fail($sformatf("%s: LPM %0d/%0d contents", where, t, e));
+      end
+    end
+    for (int f = 0; f < `DFC_RNG_FIELDS; f++) begin
+      for (int e = 0; e < `DFC_RNG_ENTRIES; e++) begin
+        if (m_rng_vis[f][e] !== r_rng_vis[f][e]) fail($sformatf("%s: range %0d/%0d visibility", where, f, e));
+        else if ((r_rng_vis[f][e] != 0) && ((m_rng_low[f][e] !== r_rng_low[f][e]) ||
+                 (m_rng_high[f][e] !== r_rng_high[f][e]) || (m_rng_class[f][e] !== r_rng_class[f][e])))
+          fail($sformatf("%s: range %0d/%0d contents", where, f, e));
+      end
+    end
+    if (m_active !== r_active) fail($sformatf("%s: active epoch", where));
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int g = 0; g < `DFC_GROUPS; g++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (m_prof[s][g][c] !== r_prof[s][g][c]) fail($sformatf("%s: profile %0d/%0d copy %0d", where, s, g, c));
+          if (m_def[s][g][c] !== r_def[s][g][c]) fail($sformatf("%s: default %0d/%0d copy %0d", where, s, g, c));
+        end
+      end
+      for (int g = 0; g < SEGMENTS; g++) begin
+        for (int c = 0; c < 2; c++) begin
+          if (m_segmap[s][c][g] !== r_segmap[s][c][g]) fail($sformatf("%s: segment map %0d/%0d", where, s, g));
+        end
+      end
+      for (int r = 0; r < RULES; r++) begin
+        int g = r / 64;
+        logic [1:0] vis = {m_wc_vis[s][g][1][r%64], m_wc_vis[s][g][0][r%64]};
+        if (vis !== r_wc_vis[s][r]) begin
+          fail($sformatf("%s: rule %0d/%0d visibility %b, expected %b", where, s, r, vis, r_wc_vis[s][r]));
+        end else if (vis != 2'b00) begin
+          if (m_act[s][r] !== r_act[s][r]) fail($sformatf("%s: rule %0d/%0d action", where, s, r));
+          for (int k = 0; k < STRIDES; k++) begin
+            for (int row = 0; row < ROWS; row++) begin
+              bit want = (((4'(row) ^ r_wc_value[s][r][4*k+:4]) & r_wc_mask[s][r][4*k+:4]) == 4'd0);
+              if (m_rows[s][g][k][row][r%64] !== want) begin
+                fail($sformatf("%s: rule %0d/%0d stride %0d row %0d", where, s, r, k, row));
+              end
+            end
+          end
+        end
+      end
+      for (int e = 0; e < STASH; e++) begin
+        if (m_stash_vis[s][e] !== r_stash_vis[s][e]) fail($sformatf("%s: stash %0d/%0d visibility", where, s, e));
+        else if ((r_stash_vis[s][e] != 0) && (m_stash[s][e] !== r_stash[s][e]))
+          fail($sformatf("%s: stash %0d/%0d entry", where, s, e));
+      end
+    end
+    foreach (r_ex_vis[p]) begin
+      if (model_place_vis(p) !== r_ex_vis[p]) fail($sformatf("%s: exact place %0d visibility", where, p));
+      else if ((r_ex_vis[p] != 0) && (m_ex[p] !== r_ex[p])) fail($sformatf("%s: exact place %0d entry", where, p));
+    end
+    foreach (m_ex_vis[p]) begin
+      if ((m_ex_vis[p] != 2'b00) && (ref_place_vis(p) == 2'b00)) begin
+        fail($sformatf("%s: exact place %0d visible in the table only", where, p));
+      end
+    end
+    checks++;
+    if (errors == errors_before) $display("[%0d] tables match the reference (%s)", cycle, where);
+  endtask
+
+  task automatic compare_events(string where);
+    checks++;
+    if (events_done != expected_done) fail($sformatf("%s: %0d done events, expected %0d", where, events_done, expected_done));
+    for (int i = 0; i < 7; i++) begin
+      if (events_err[i] != expected_err[i]) fail($sformatf("%s: status %0d events %0d, expected %0d", where, i + 1, events_err[i], expected_err[i]));
+    end
+    if (events_commit != expected_commits) fail($sformatf("%s: commit events %0d, expected %0d", where, events_commit, expected_commits));
+    if (events_refused != expected_refused) fail($sformatf("%s: refused events %0d, expected %0d", where, events_refused, expected_refused));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command builders
+  // ---------------------------------------------------------------------------
+
+  function automatic action_t random_action(int stage);
+    action_t a = {$urandom(), $urandom(), $urandom()};
+    a[`DFC_ACT_JUMP_V] = (stage + 1 < NUM_STAGES) ? $urandom_range(1) : 1'b0;
+    a[`DFC_ACT_JUMP_STAGE+:2] = 2'($urandom_range(NUM_STAGES - 1, (stage + 1 < NUM_STAGES) ? stage + 1 : 0));
+    a[`DFC_ACT_CNT+12+:2] = 2'(stage);
+    if (a[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) a[`DFC_ACT_QUEUE+6+:6] = 6'd0;
+    return a;
+  endfunction
+
+  function automatic void cmd_nop(ref beat_t beats[$]);
+    beats = {header(`DFC_OP_NOP, 1, 0)};
+  endfunction
+
+  function automatic void cmd_profile(ref beat_t beats[$], input int stage, input int group,
+                                      input logic [767:0] profile);
+    beat_t b0 = header(`DFC_OP_PROFILE, 4, stage);
+    b0[67:64] = 4'(group);
+    beats = {b0, profile[255:0], profile[511:256], profile[767:512]};
+  endfunction
+
+  function automatic logic [767:0] random_profile();
+    logic [767:0] p = '0;
+    for (int i = 0; i < 24; i++) p[32*i+:32] = $urandom();
+    for (int j = 0; j < `DFC_EX_SEL_N; j++) p[8*j+:8] = 8'($urandom_range(175));
+    p[767:763] = '0;
+    return p;
+  endfunction
+
+  function automatic void cmd_default(ref beat_t beats[$], input int stage, input int group,
+                                      input action_t action);
+    beat_t b0 = header(`DFC_OP_DEFAULT, 1, stage);
+    b0[67:64] = 4'(group);
+    b0[191:96] = action;
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_lpm_write(ref beat_t beats[$], input int table_id, input int entry,
+                                        input int plen, input int cls, input logic [127:0] value);
+    beat_t b0 = header(`DFC_OP_LPM_WRITE, 1, 0);
+    b0[67:64] = 4'(table_id);
+    b0[76:72] = 5'(entry);
+    b0[87:80] = 8'(plen);
+    b0[95:88] = 8'(cls);
+    b0[223:96] = value;
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_lpm_delete(ref beat_t beats[$], input int table_id, input int entry);
+    beat_t b0 = header(`DFC_OP_LPM_DELETE, 1, 0);
+    b0[67:64] = 4'(table_id);
+    b0[76:72] = 5'(entry);
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_rng_write(ref beat_t beats[$], input int field, input int entry,
+                                        input int cls, input int low, input int high);
+    beat_t b0 = header(`DFC_OP_RNG_WRITE, 1, 0);
+    b0[64] = 1'(field);
+    b0[75:72] = 4'(entry);
+    b0[87:80] = 8'(cls);
+    b0[111:96] = 16'(low);
+    b0[127:112] = 16'(high);
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_rng_delete(ref beat_t beats[$], input int field, input int entry);
+    beat_t b0 = header(`DFC_OP_RNG_DELETE, 1, 0);
+    b0[64] = 1'(field);
+    b0[75:72] = 4'(entry);
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_burst(ref beat_t beats[$], input int stage, input int segment,
+                                    input int offset, input int count);
+    beat_t b0 = header(`DFC_OP_WC_BURST, 1 + 2 * count, stage);
+    b0[68:64] = 5'(segment);
+    b0[77:72] = 6'(offset);
+    b0[86:80] = 7'(count);
+    beats = {b0};
+    for (int i = 0; i < count; i++) begin
+      beat_t rule = '0;
+      beat_t act = '0;
+      rule[95:0] = {$urandom(), $urandom(), $urandom()};
+      rule[191:96] = {$urandom(), $urandom(), $urandom()};
+      act[95:0] = random_action(stage);
+      beats.push_back(rule);
+      beats.push_back(act);
+    end
+  endfunction
+
+  function automatic void cmd_wc_delete(ref beat_t beats[$], input int stage, input int segment,
+                                        input logic [63:0] mask);
+    beat_t b0 = header(`DFC_OP_WC_DELETE, 1, stage);
+    b0[68:64] = 5'(segment);
+    b0[191:128] = mask;
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_segswap(ref beat_t beats[$], input int stage, input int a, input int b);
+    beat_t b0 = header(`DFC_OP_WC_SEGSWAP, 1, stage);
+    b0[68:64] = 5'(a);
+    b0[76:72] = 5'(b);
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_exact(ref beat_t beats[$], input logic [7:0] op, input int stage,
+                                    input key_t key, input action_t action);
+    beat_t b0 = header(op, 2, stage);
+    beat_t b1 = '0;
+    b0[255:64] = key[191:0];
+    b1[127:0] = key[319:192];
+    b1[223:128] = action;
+    beats = {b0, b1};
+  endfunction
+
+  function automatic void cmd_commit(ref beat_t beats[$], input longint unsigned at);
+    beat_t b0 = header(`DFC_OP_COMMIT, 1, 0);
+    b0[127:64] = at;
+    beats = {b0};
+  endfunction
+
+  function automatic key_t key_for(int bucket0, int bucket1);
+    key_t key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                 $urandom(), $urandom(), $urandom(), $urandom()};
+    key[9:0] = 10'(bucket0);
+    key[19:10] = 10'(bucket1);
+    return key;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic apply_reset(int cycles_high, bit nop_first = 0);
+    beat_t beats[$];
+    @(posedge clk);
+    rst <= 1'b1;
+    @(posedge clk);
+    drive_data_q.delete();
+    drive_last_q.delete();
+    expected_q.delete();
+    expected_times.delete();
+    models_reset();
+    reference_reset();
+    events_done = 0;
+    events_commit = 0;
+    events_refused = 0;
+    expected_done = 0;
+    expected_commits = 0;
+    expected_refused = 0;
+    for (int i = 0; i < 7; i++) begin
+      events_err[i] = 0;
+      expected_err[i] = 0;
+    end
+    if (nop_first) begin
+      cmd_nop(beats);
+      expect_status(beats, `DFC_ST_OK, "NOP in the first cycle after reset");
+    end
+    repeat (cycles_high) begin
+      @(posedge clk);
+      if (s_cmd_tready || m_cpl_tvalid) fail("port ready or valid in reset");
+    end
+    rst <= 1'b0;
+    reset_cycle = cycle + 1;
+    if (nop_first) begin
+      @(negedge clk);
+      checks++;
+      if (!(s_cmd_tvalid && s_cmd_tready)) fail("command not taken in the first cycle after reset");
+    end
+  endtask
+
+  task automatic test_opcodes();
+    beat_t beats[$];
+    beat_t b0;
+    logic [7:0] unknown[7] = '{8'h00, 8'h02, 8'h12, 8'h33, 8'h42, 8'h51, 8'hff};
+    $display("[%0d] test: NOP and opcodes", cycle);
+    cmd_nop(beats);
+    expect_status(beats, `DFC_ST_OK, "NOP");
+    foreach (unknown[i]) begin
+      b0 = header(unknown[i], 2, 0);
+      beats = {b0, beat_t'('1)};
+      expect_status(beats, `DFC_ST_BAD_OPCODE, "unknown opcode");
+    end
+    b0 = header(`DFC_OP_CNT_READ, 1, 0);
+    beats = {b0};
+    expect_status(beats, `DFC_ST_BAD_OPCODE, "CNT_READ");
+    b0 = header(`DFC_OP_MTR_CONFIG, 2, 0);
+    beats = {b0, beat_t'(0)};
+    expect_status(beats, `DFC_ST_BAD_OPCODE, "MTR_CONFIG");
+    b0 = header(`DFC_OP_RSS_KEY, 3, 0);
+    beats = {b0, beat_t'(0), beat_t'(0)};
+    expect_status(beats, `DFC_ST_BAD_OPCODE, "RSS_KEY");
+    b0 = header(`DFC_OP_RSS_TABLE, 5, 0);
+    beats = {b0, beat_t'(0)};
+    expect_status(beats, `DFC_ST_BAD_OPCODE, "RSS_TABLE with a wrong count");
+    drain();
+  endtask
+
+  task automatic test_beats();
+    beat_t beats[$];
+    beat_t b0;
+    $display("[%0d] test: beat counts", cycle);
+    b0 = header(`DFC_OP_NOP, 2, 0);
+    beats = {b0};
+    expect_status(beats, `DFC_ST_BAD_BEATS, "NOP count 2");
+    b0 = header(`DFC_OP_NOP, 1, 0);
+    beats = {b0, beat_t'(0)};
+    expect_status(beats, `DFC_ST_BAD_BEATS, "NOP with tlast late");
+    cmd_profile(beats, 0, 1, random_profile());
+    void'(beats.pop_back());
+    expect_status(beats, `DFC_ST_BAD_BEATS, "PROFILE with tlast early");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, key_for(1, 2), random_action(0));
+    beats.push_back('0);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "EX_INSERT with 3 beats");
+    cmd_burst(beats, 0, 0, 0, 3);
+    void'(beats.pop_back());
+    expect_status(beats, `DFC_ST_BAD_BEATS, "burst short of its rules");
+    cmd_burst(beats, 0, 0, 0, 2);
+    beats[0][15:8] = 8'd7;
+    expect_status(beats, `DFC_ST_BAD_BEATS, "burst with a wrong count");
+    cmd_burst(beats, 0, 0, 0, 2);
+    beats.push_back('0);
+    beats.push_back('0);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "burst with tlast late");
+    cmd_burst(beats, 0, 0, 0, 0);
+    expect_status(beats, `DFC_ST_BAD_ARG, "burst of no rules");
+    cmd_burst(beats, 0, 0, 60, 5);
+    beats[0][7:0] = 8'h3f;
+    expect_status(beats, `DFC_ST_BAD_OPCODE, "long command with an unknown opcode");
+    cmd_lpm_write(beats, 12, 0, 4, 1, 0);
+    beats[0][15:8] = 8'd3;
+    expect_status(beats, `DFC_ST_BAD_BEATS, "beats checked before arguments");
+    drain();
+    compare_tables("beat counts");
+  endtask
+
+  task automatic test_profile_default();
+    beat_t beats[$];
+    logic [767:0] profile;
+    action_t action;
+    $display("[%0d] test: profiles and defaults", cycle);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      cmd_profile(beats, s, s + 3, random_profile());
+      expect_status(beats, `DFC_ST_OK, "profile");
+      cmd_default(beats, s, 15 - s, random_action(s));
+      expect_status(beats, `DFC_ST_OK, "default");
+    end
+    profile = random_profile();
+    profile[8*38+:8] = 8'd175;
+    cmd_profile(beats, 0, 0, profile);
+    expect_status(beats, `DFC_ST_OK, "profile selector 175");
+    profile[8*38+:8] = 8'd176;
+    cmd_profile(beats, 0, 0, profile);
+    expect_status(beats, `DFC_ST_BAD_ARG, "profile selector 176");
+    profile = random_profile();
+    profile[8*31+:8] = 8'd255;
+    cmd_profile(beats, 0, 0, profile);
+    expect_status(beats, `DFC_ST_BAD_ARG, "profile selector 255 in beat 1");
+    profile = random_profile();
+    profile[8*40+:8] = 8'd250;
+    cmd_profile(beats, 0, 2, profile);
+    expect_status(beats, `DFC_ST_OK, "mask byte above 176");
+    profile = random_profile();
+    profile[765] = 1'b1;
+    cmd_profile(beats, 0, 0, profile);
+    expect_status(beats, `DFC_ST_BAD_ARG, "profile bit 765");
+    if (NUM_STAGES < 4) begin
+      cmd_profile(beats, NUM_STAGES, 0, random_profile());
+      expect_status(beats, `DFC_ST_BAD_ARG, "profile stage out of range");
+      cmd_default(beats, NUM_STAGES, 0, '0);
+      expect_status(beats, `DFC_ST_BAD_ARG, "default stage out of range");
+    end
+    action = '0;
+    action[`DFC_ACT_JUMP_V] = 1'b1;
+    action[`DFC_ACT_JUMP_STAGE+:2] = 2'd0;
+    cmd_default(beats, 0, 1, action);
+    expect_status(beats, `DFC_ST_BAD_ARG, "jump to the same stage");
+    if (NUM_STAGES > 1) begin
+      action[`DFC_ACT_JUMP_STAGE+:2] = 2'd1;
+      cmd_default(beats, 1, 1, action);
+      expect_status(beats, `DFC_ST_BAD_ARG, "jump to the same stage 1");
+      cmd_default(beats, 2, 1, action);
+      expect_status(beats, `DFC_ST_BAD_ARG, "jump backwards");
+      cmd_default(beats, 0, 1, action);
+      expect_status(beats, `DFC_ST_OK, "jump forwards");
+      action[`DFC_ACT_JUMP_STAGE+:2] = 2'd3;
+      cmd_default(beats, 3, 1, action);
+      expect_status(beats, `DFC_ST_BAD_ARG, "jump from the last stage");
+    end
+    action = '0;
+    action[`DFC_ACT_CNT_V] = 1'b1;
+    action[`DFC_ACT_CNT+12+:2] = 2'd1;
+    cmd_default(beats, 0, 2, action);
+    expect_status(beats, DIRECTION == 0 ? `DFC_ST_BAD_ARG : `DFC_ST_OK, "counter bank 1 from stage 0");
+    action[`DFC_ACT_CNT+12+:2] = 2'd0;
+    cmd_default(beats, 0, 2, action);
+    expect_status(beats, `DFC_ST_OK, "counter bank of the stage");
+    action = '0;
+    action[`DFC_ACT_FATE+:2] = `DFC_FATE_RSS;
+    action[`DFC_ACT_QUEUE+:12] = 12'd64;
+    cmd_default(beats, 0, 3, action);
+    expect_status(beats, `DFC_ST_BAD_ARG, "RSS context 64");
+    action[`DFC_ACT_QUEUE+:12] = 12'd63;
+    cmd_default(beats, 0, 3, action);
+    expect_status(beats, `DFC_ST_OK, "RSS context 63");
+    action[`DFC_ACT_FATE+:2] = `DFC_FATE_QUEUE;
+    action[`DFC_ACT_QUEUE+:12] = 12'd4000;
+    cmd_default(beats, 0, 4, action);
+    expect_status(beats, `DFC_ST_OK, "queue 4000");
+    drain();
+    compare_tables("profiles and defaults");
+  endtask
+
+  task automatic test_compress();
+    beat_t beats[$];
+    $display("[%0d] test: prefix and range tables", cycle);
+    for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
+      cmd_lpm_write(beats, t, t, lpm_field_width(t), (1 << lpm_class_width(t)) - 1,
+                    {$urandom(), $urandom(), $urandom(), $urandom()});
+      expect_status(beats, `DFC_ST_OK, "LPM write at the limits");
+      cmd_lpm_write(beats, t, t + 1, lpm_field_width(t) + 1, 1, 0);
+      expect_status(beats, `DFC_ST_BAD_ARG, "LPM prefix too long");
+      cmd_lpm_write(beats, t, t + 1, 1, 1 << lpm_class_width(t), 0);
+      expect_status(beats, `DFC_ST_BAD_ARG, "LPM class too wide");
+      cmd_lpm_write(beats, t, t + 2, 1, 0, 0);
+      expect_status(beats, `DFC_ST_BAD_ARG, "LPM class 0");
+    end
+    for (int t = 12; t < 16; t++) begin
+      cmd_lpm_write(beats, t, 0, 1, 1, 0);
+      expect_status(beats, `DFC_ST_BAD_ARG, "LPM table out of range");
+      cmd_lpm_delete(beats, t, 0);
+      expect_status(beats, `DFC_ST_BAD_ARG, "LPM delete table out of range");
+    end
+    cmd_lpm_write(beats, 0, 0, 8, 2, 128'h0800);
+    expect_status(beats, `DFC_ST_VISIBLE, "LPM rewrite");
+    cmd_lpm_delete(beats, 0, 31);
+    expect_status(beats, `DFC_ST_MISSING, "LPM delete of an empty entry");
+    cmd_lpm_delete(beats, 0, 0);
+    expect_status(beats, `DFC_ST_OK, "LPM delete");
+    cmd_lpm_write(beats, 0, 0, 16, 3, 128'h86dd);
+    expect_status(beats, `DFC_ST_OK, "LPM write after an uncommitted delete");
+
+    cmd_rng_write(beats, 0, 0, 31, 1000, 2000);
+    expect_status(beats, `DFC_ST_OK, "range write");
+    cmd_rng_write(beats, 1, 15, 1, 80, 80);
+    expect_status(beats, `DFC_ST_OK, "range of one port");
+    cmd_rng_write(beats, 1, 14, 1, 81, 80);
+    expect_status(beats, `DFC_ST_BAD_ARG, "range low above high");
+    cmd_rng_write(beats, 1, 14, 32, 1, 2);
+    expect_status(beats, `DFC_ST_BAD_ARG, "range class 32");
+    cmd_rng_write(beats, 1, 14, 0, 1, 2);
+    expect_status(beats, `DFC_ST_BAD_ARG, "range class 0");
+    cmd_rng_write(beats, 0, 0, 5, 1, 2);
+    expect_status(beats, `DFC_ST_VISIBLE, "range rewrite");
+    cmd_rng_delete(beats, 1, 3);
+    expect_status(beats, `DFC_ST_MISSING, "range delete of an empty entry");
+    cmd_rng_delete(beats, 1, 15);
+    expect_status(beats, `DFC_ST_OK, "range delete");
+    drain();
+    compare_tables("prefix and range tables");
+
+    // Deleted entries stay visible in the active epoch until a commit
+    cmd_commit(beats, time_ns);
+    expect_status(beats, `DFC_ST_OK, "commit");
+    cmd_lpm_delete(beats, 1, 1);
+    expect_status(beats, `DFC_ST_OK, "LPM delete of a committed entry");
+    cmd_lpm_write(beats, 1, 1, 8, 2, 128'h06);
+    expect_status(beats, `DFC_ST_VISIBLE, "LPM write while active");
+    cmd_lpm_delete(beats, 1, 1);
+    expect_status(beats, `DFC_ST_MISSING, "LPM delete twice");
+    cmd_rng_delete(beats, 0, 0);
+    expect_status(beats, `DFC_ST_OK, "range delete of a committed entry");
+    cmd_commit(beats, time_ns + 600);
+    expect_status(beats, `DFC_ST_OK, "commit");
+    cmd_lpm_write(beats, 1, 1, 8, 2, 128'h11);
+    expect_status(beats, `DFC_ST_OK, "LPM write after the commit");
+    cmd_rng_write(beats, 0, 0, 7, 5, 6);
+    expect_status(beats, `DFC_ST_OK, "range write after the commit");
+    drain();
+    compare_tables("prefix and range tables after commits");
+  endtask
+
+  task automatic test_wildcard();
+    beat_t beats[$];
+    $display("[%0d] test: wildcard bursts", cycle);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      cmd_burst(beats, s, s, 0, 64);
+      expect_status(beats, `DFC_ST_OK, "full burst");
+      cmd_burst(beats, s, SEGMENTS - 1, 5, 1);
+      expect_status(beats, `DFC_ST_OK, "single rule");
+      cmd_burst(beats, s, SEGMENTS - 1, 6, 7);
+      expect_status(beats, `DFC_ST_OK, "odd burst");
+      cmd_burst(beats, s, SEGMENTS - 1, 13, 51);
+      expect_status(beats, `DFC_ST_OK, "burst to the segment end");
+    end
+    cmd_burst(beats, 0, 0, 63, 1);
+    expect_status(beats, `DFC_ST_VISIBLE, "burst into a visible rule");
+    cmd_burst(beats, 0, SEGMENTS, 0, 1);
+    expect_status(beats, `DFC_ST_BAD_ARG, "segment out of range");
+    cmd_burst(beats, 0, 20, 0, 1);
+    expect_status(beats, `DFC_ST_BAD_ARG, "segment 20");
+    cmd_burst(beats, 0, 1, 60, 5);
+    expect_status(beats, `DFC_ST_BAD_ARG, "burst past the segment");
+    cmd_burst(beats, 0, 1, 0, 65);
+    expect_status(beats, `DFC_ST_BAD_ARG, "65 rules");
+    cmd_burst(beats, 0, 1, 0, 4);
+    beats[6][`DFC_ACT_FATE+:2] = `DFC_FATE_RSS;
+    beats[6][`DFC_ACT_QUEUE+:12] = 12'd100;
+    expect_status(beats, `DFC_ST_BAD_ARG, "bad action in rule 2");
+    cmd_burst(beats, 0, 1, 0, 4);
+    beats[8][`DFC_ACT_JUMP_V] = 1'b1;
+    beats[8][`DFC_ACT_JUMP_STAGE+:2] = 2'd0;
+    expect_status(beats, `DFC_ST_BAD_ARG, "bad action in the last rule");
+    cmd_wc_delete(beats, 0, 0, 64'h0000_0000_0000_ff00);
+    expect_status(beats, `DFC_ST_OK, "rule delete");
+    cmd_wc_delete(beats, 0, 0, 64'h0000_0000_0000_0180);
+    expect_status(beats, `DFC_ST_MISSING, "rule delete of a deleted rule");
+    cmd_wc_delete(beats, 0, 1, 64'h1);
+    expect_status(beats, `DFC_ST_MISSING, "rule delete in an empty segment");
+    cmd_wc_delete(beats, 0, 0, 64'h0);
+    expect_status(beats, `DFC_ST_BAD_ARG, "empty rule mask");
+    cmd_wc_delete(beats, 0, SEGMENTS, 64'h1);
+    expect_status(beats, `DFC_ST_BAD_ARG, "delete segment out of range");
+    cmd_burst(beats, 0, 0, 8, 8);
+    expect_status(beats, `DFC_ST_OK, "burst into rules deleted before any commit");
+    cmd_segswap(beats, 0, 0, SEGMENTS - 1);
+    expect_status(beats, `DFC_ST_OK, "segment swap");
+    cmd_segswap(beats, NUM_STAGES - 1, SEGMENTS - 2, SEGMENTS - 1);
+    expect_status(beats, `DFC_ST_OK, "spare swap");
+    cmd_segswap(beats, 0, 0, SEGMENTS);
+    expect_status(beats, `DFC_ST_BAD_ARG, "swap position out of range");
+    drain();
+    compare_tables("wildcard bursts");
+  endtask
+
+  task automatic test_exact();
+    beat_t beats[$];
+    key_t keys[$];
+    key_t extra;
+    key_t lone;
+    action_t action;
+    $display("[%0d] test: exact inserts, deletes and the stash", cycle);
+    lone = key_for(100, 200);
+    cmd_exact(beats, `DFC_OP_EX_DELETE, 0, lone, '0);
+    expect_status(beats, `DFC_ST_MISSING, "delete of an absent key");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, lone, random_action(0));
+    expect_status(beats, `DFC_ST_OK, "insert");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, lone, random_action(0));
+    expect_status(beats, `DFC_ST_EXISTS, "insert of a present key");
+    cmd_exact(beats, `DFC_OP_EX_DELETE, 0, lone, '0);
+    expect_status(beats, `DFC_ST_OK, "delete");
+    cmd_exact(beats, `DFC_OP_EX_DELETE, 0, lone, '0);
+    expect_status(beats, `DFC_ST_MISSING, "delete twice");
+
+    // Fill both buckets of one pair and the stash
+    for (int i = 0; i < 2 * `DFC_EX_WAYS + STASH; i++) begin
+      keys.push_back(key_for(7, 9));
+      cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, keys[i], random_action(NUM_STAGES - 1));
+      expect_status(beats, `DFC_ST_OK, "insert into the shared buckets");
+    end
+    extra = key_for(7, 9);
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, extra, random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_STASH_FULL, "insert with the stash full");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, keys[20], random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_EXISTS, "insert of a stashed key");
+    cmd_exact(beats, `DFC_OP_EX_DELETE, NUM_STAGES - 1, keys[21], '0);
+    expect_status(beats, `DFC_ST_OK, "delete of a stashed key");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, extra, random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_OK, "insert into a stash entry freed before any commit");
+    drain();
+    compare_tables("exact fill");
+
+    // A delete frees its place only at the next commit
+    cmd_commit(beats, time_ns);
+    expect_status(beats, `DFC_ST_OK, "commit of the full buckets");
+    lone = key_for(7, 9);
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, lone, random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_STASH_FULL, "insert refused");
+    cmd_exact(beats, `DFC_OP_EX_DELETE, NUM_STAGES - 1, keys[2], '0);
+    expect_status(beats, `DFC_ST_OK, "delete from table 0");
+    cmd_exact(beats, `DFC_OP_EX_DELETE, NUM_STAGES - 1, keys[5], '0);
+    expect_status(beats, `DFC_ST_OK, "delete from table 1");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, lone, random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_STASH_FULL, "retry before the commit");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, keys[2], random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_STASH_FULL, "reinsert of a deleted key before the commit");
+    cmd_commit(beats, time_ns + 300);
+    expect_status(beats, `DFC_ST_OK, "commit that moves stash entries back");
+    cmd_exact(beats, `DFC_OP_EX_INSERT, NUM_STAGES - 1, lone, random_action(NUM_STAGES - 1));
+    expect_status(beats, `DFC_ST_OK, "retry after the commit");
+    drain();
+    compare_tables("stash move-back");
+
+    // Keys spread over other buckets in every stage
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      for (int i = 0; i < 12; i++) begin
+        key_t key = key_for($urandom_range(EX_BUCKETS - 1), $urandom_range(EX_BUCKETS - 1));
+        cmd_exact(beats, `DFC_OP_EX_INSERT, s, key, random_action(s));
+        expect_status(beats, `DFC_ST_OK, "insert in a stage");
+        if (i % 3 == 0) begin
+          cmd_exact(beats, `DFC_OP_EX_DELETE, s, key, random_action(s));
+          expect_status(beats, `DFC_ST_OK, "delete in a stage");
+        end
+      end
+    end
+    action = '0;
+    action[`DFC_ACT_FATE+:2] = `DFC_FATE_RSS;
+    action[`DFC_ACT_QUEUE+:12] = 12'd64;
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, key_for(1, 1), action);
+    expect_status(beats, `DFC_ST_BAD_ARG, "insert with a bad action");
+    drain();
+    compare_tables("exact stages");
+  endtask
+
+  task automatic test_commit_overlap();
+    beat_t beats[$];
+    int rows_before;
+    $display("[%0d] test: bursts during a commit wait", cycle);
+
+    // A burst of invisible rules writes its rows before the view copy
+    cmd_commit(beats, time_ns + 4000);
+    expect_status(beats, `DFC_ST_OK, "distant commit");
+    cmd_burst(beats, 0, 3, 0, 64);
+    expect_status(beats, `DFC_ST_OK, "burst behind the commit");
+    cmd_nop(beats);
+    expect_status(beats, `DFC_ST_OK, "NOP behind the burst");
+    rows_before = row_writes_in_commit;
+    drain();
+    checks++;
+    if (row_writes_in_commit - rows_before != ROWS) begin
+      fail($sformatf("%0d rows written during the commit wait, expected %0d",
+                     row_writes_in_commit - rows_before, ROWS));
+    end
+    compare_tables("burst during a commit wait");
+
+    // Delete, commit and a burst into the same rules succeed in command order
+    cmd_burst(beats, 0, 4, 0, 64);
+    expect_status(beats, `DFC_ST_OK, "burst");
+    cmd_commit(beats, time_ns + 100);
+    expect_status(beats, `DFC_ST_OK, "commit of the burst");
+    cmd_wc_delete(beats, 0, 4, '1);
+    expect_status(beats, `DFC_ST_OK, "delete of the segment");
+    cmd_commit(beats, time_ns + 1500);
+    expect_status(beats, `DFC_ST_OK, "commit of the delete");
+    cmd_burst(beats, 0, 4, 0, 64);
+    expect_status(beats, `DFC_ST_OK, "burst into the freed rules");
+    rows_before = row_writes_in_commit;
+    drain();
+    checks++;
+    if (row_writes_in_commit != rows_before) fail("burst into visible rules wrote during the wait");
+    compare_tables("delete, commit and burst");
+
+    // Same rules without the delete stay refused
+    cmd_commit(beats, time_ns);
+    expect_status(beats, `DFC_ST_OK, "commit");
+    cmd_burst(beats, 0, 4, 32, 2);
+    expect_status(beats, `DFC_ST_VISIBLE, "burst into visible rules after a commit");
+    cmd_burst(beats, 0, 5, 0, 2);
+    beats[0][15:8] = 8'd9;
+    expect_status(beats, `DFC_ST_BAD_BEATS, "bad burst behind a commit");
+    drain();
+    compare_tables("refusals behind a commit");
+  endtask
+
+  task automatic measure_rate(bit with_commits, int bursts, real target);
+    beat_t beats[$];
+    int marks[$];
+    int first;
+    int last;
+    real rate;
+    $display("[%0d] test: burst rate%s", cycle, with_commits ? " with a commit after every burst" : "");
+    gap_percent = 0;
+    stall_percent = 0;
+    completion_cycles.delete();
+    for (int i = 0; i < bursts; i++) begin
+      int segment = i % SEGMENTS;
+      int stage = (i / SEGMENTS) % NUM_STAGES;
+      marks.push_back(expected_q.size() + completion_cycles.size());
+      cmd_burst(beats, stage, segment, 0, 64);
+      if (r_wc_vis[stage][segment*64] != 2'b00) begin
+        fail("rate burst aimed at visible rules");
+      end
+      expect_status(beats, `DFC_ST_OK, "rate burst");
+      if (with_commits) begin
+        cmd_commit(beats, time_ns);
+        expect_status(beats, `DFC_ST_OK, "rate commit");
+      end
+    end
+    drain(400000);
+    first = completion_cycles[marks[1]];
+    last = completion_cycles[marks[bursts-1]];
+    rate = 64.0 * (bursts - 2) / real'(last - first) * CLOCK_MHZ;
+    $display("[%0d] measured %0.1f M rules/s over %0d bursts (%0d cycles), target %0.1f", cycle,
+             rate, bursts - 2, last - first, target);
+    checks++;
+    if (rate < target) fail($sformatf("burst rate %0.1f M rules/s below %0.1f", rate, target));
+    gap_percent = 10;
+    stall_percent = 20;
+  endtask
+
+  task automatic test_random(int commands);
+    beat_t beats[$];
+    logic [7:0] status;
+    key_t pool[$];
+    $display("[%0d] test: %0d random commands with gaps and back-pressure", cycle, commands);
+    for (int i = 0; i < 24; i++) pool.push_back(key_for($urandom_range(3), $urandom_range(3)));
+    gap_percent = 25;
+    stall_percent = 40;
+    for (int i = 0; i < commands; i++) begin
+      int stage = $urandom_range(NUM_STAGES - 1);
+      case ($urandom_range(14))
+        0: cmd_nop(beats);
+        1: cmd_profile(beats, stage, $urandom_range(15), random_profile());
+        2: cmd_default(beats, stage, $urandom_range(15), random_action(stage));
+        3: begin
+          int t = $urandom_range(11);
+          cmd_lpm_write(beats, t, $urandom_range(3), $urandom_range(lpm_field_width(t)),
+                        $urandom_range((1 << lpm_class_width(t)) - 1, 1),
+                        {$urandom(), $urandom(), $urandom(), $urandom()});
+        end
+        4: cmd_lpm_delete(beats, $urandom_range(11), $urandom_range(3));
+        5: cmd_rng_write(beats, $urandom_range(1), $urandom_range(3), $urandom_range(31, 1),
+                         $urandom_range(100), $urandom_range(200, 100));
+        6: cmd_rng_delete(beats, $urandom_range(1), $urandom_range(3));
+        7, 8: begin
+          int offset = $urandom_range(63);
+          cmd_burst(beats, stage, $urandom_range(3), offset, $urandom_range(64 - offset, 1));
+        end
+        9: cmd_wc_delete(beats, stage, $urandom_range(3), 64'(1) << $urandom_range(63));
+        10: cmd_segswap(beats, stage, $urandom_range(SEGMENTS - 1), $urandom_range(SEGMENTS - 1));
+        11: cmd_exact(beats, `DFC_OP_EX_INSERT, stage, pool[$urandom_range(pool.size() - 1)],
+                      random_action(stage));
+        12: cmd_exact(beats, `DFC_OP_EX_DELETE, stage, pool[$urandom_range(pool.size() - 1)], '0);
+        13: cmd_commit(beats, time_ns + $urandom_range(600));
+        default: begin
+          cmd_burst(beats, stage, $urandom_range(3), $urandom_range(63), $urandom_range(3, 1));
+          if ($urandom_range(1)) beats[0][15:8] = beats[0][15:8] + 8'd2;
+          else beats[0][7:0] = 8'($urandom_range(255));
+        end
+      endcase
+      send(beats, status);
+      if ((i % 40) == 39) begin
+        drain();
+        compare_tables($sformatf("random command %0d", i + 1));
+      end
+    end
+    drain();
+    compare_tables("random commands");
+    compare_events("random commands");
+  endtask
+
+  task automatic test_reset_mid_command();
+    beat_t beats[$];
+    int seen;
+    $display("[%0d] test: reset in mid-command and in mid-burst", cycle);
+
+    // Reset while a burst is still arriving
+    gap_percent = 0;
+    stall_percent = 0;
+    cmd_burst(beats, 0, 2, 0, 64);
+    foreach (beats[i]) begin
+      drive_data_q.push_back(beats[i]);
+      drive_last_q.push_back(i == beats.size() - 1);
+    end
+    repeat (60) @(posedge clk);
+    seen = completions;
+    apply_reset(3);
+    repeat (300) @(posedge clk);
+    checks++;
+    if (completions != seen) fail("completion for a command cut by reset");
+    compare_tables("reset in mid-command");
+
+    // Reset while the rows of a burst are being written, with completions waiting
+    stall_percent = 100;
+    cmd_burst(beats, 0, 2, 0, 64);
+    expect_status(beats, `DFC_ST_OK, "burst before reset");
+    cmd_nop(beats);
+    expect_status(beats, `DFC_ST_OK, "NOP before reset");
+    repeat (400) @(posedge clk);
+    seen = completions;
+    apply_reset(2);
+    stall_percent = 0;
+    repeat (50) @(posedge clk);
+    checks++;
+    if (completions != seen) fail("completion given after reset");
+
+    // A command presented in the first cycle after reset
+    apply_reset(3, 1);
+    drain();
+    compare_tables("after resets");
+    gap_percent = 10;
+    stall_percent = 20;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    $display("tb_update: %s instance, %0d stages, L = %0d", DIRECTION == 0 ? "receive" : "transmit",
+             NUM_STAGES, LATENCY);
+    upd_ready = 1'b0;
+    s_cmd_tvalid = 1'b0;
+    s_cmd_tdata = '0;
+    s_cmd_tlast = 1'b0;
+    m_cpl_tready = 1'b0;
+    row_writes_in_commit = 0;
+    view_copies = 0;
+    bus_ops = 0;
+    switch_cycle = 0;
+    apply_reset(4);
+    gap_percent = 10;
+    stall_percent = 20;
+
+    test_opcodes();
+    test_beats();
+    test_profile_default();
+    test_compress();
+    test_wildcard();
+    test_exact();
+    test_commit_overlap();
+    compare_events("directed tests");
+    apply_reset(2);
+    measure_rate(0, 10, 80.0);
+    apply_reset(2);
+    measure_rate(1, 10, 60.0);
+    apply_reset(2);
+    test_random(400);
+    test_reset_mid_command();
+
+    $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors", cycle,
+             checks, completions, bus_ops, view_copies, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(WATCHDOG_CYCLES * 3.125);
+    $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
