@@ -9,4 +9,8 @@
 uint32_t crc32_ieee(const uint8_t* data, size_t n);
 uint32_t crc32_castagnoli(const uint8_t* data, size_t n);
 
+// Table-driven versions for key searches
+uint32_t crc32_ieee_fast(const uint8_t* data, size_t n);
+uint32_t crc32_castagnoli_fast(const uint8_t* data, size_t n);
+
 #endif

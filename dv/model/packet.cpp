@@ -58,8 +58,10 @@ class Builder {
     }
     if (ip.version == 0) return finish();
     pkt_.outer_ip = true;
-    if (!add_ip(ip, l4, DEF_HV_OUTER, false)) return finish();
-    if (!add_l4(l4, DEF_HV_OUTER, false)) return finish();
+    const bool has_l4 = add_ip(ip, l4, DEF_HV_OUTER, false);
+    if (t.type != DEF_TUN_GRE) {
+      if (!has_l4 || !add_l4(l4, DEF_HV_OUTER, false)) return finish();
+    }
     if (t.type == DEF_TUN_NONE) return finish();
 
     // Tunnel header, then the inner layers
@@ -230,8 +232,8 @@ class Builder {
           hv_put(hv, base + DEF_L_FRAG, 2, word);
         });
       } else {
-        b.push_back(1);
-        for (int i = 0; i < 14; ++i) b.push_back(i == 0 ? 1 : 0);
+        b.push_back(static_cast<uint8_t>(ip.ext_units));
+        for (int i = 0; i < 8 * ip.ext_units + 6; ++i) b.push_back(i == 0 ? 1 : 0);
         layer(size(), false, [=](Hv& hv) {
           hv[base + DEF_L_PROTO] = next;
           hv[base + DEF_L_L3INFO] |= 1u << DEF_L3I_EXT;

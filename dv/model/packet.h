@@ -30,6 +30,7 @@ struct IpSpec {
   int ihl_override = 0;       // nonzero writes this IHL (malformed below 5)
   bool wrong_version = false; // version nibble that does not match the EtherType
   std::vector<uint8_t> ext;   // IPv6 extension header types in order
+  int ext_units = 1;          // length of each non-fragment extension header, in 8 bytes, minus 1
   uint32_t flow_label = 0;
   uint8_t proto = 0;          // protocol for L4 type other
 };

@@ -1,0 +1,33 @@
+// Top-level harness entry
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "bench.h"
+
+bool run_test(Bench& bench, const std::string& name);
+
+int main(int argc, char** argv) {
+  std::string test = "smoke";
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+  }
+  std::printf("test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
+
+  Bench bench(argc, argv, seed);
+  if (!run_test(bench, test)) {
+    std::printf("unknown test %s\nTEST FAILED\n", test.c_str());
+    return 1;
+  }
+  std::printf("%llu cycles, %d errors\n", static_cast<unsigned long long>(bench.cycle), bench.errors);
+  if (bench.errors) {
+    std::printf("TEST FAILED\n");
+    return 1;
+  }
+  std::printf("TEST PASSED\n");
+  return 0;
+}

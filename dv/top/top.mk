@@ -1,0 +1,58 @@
+# Top-level harness build and checks
+
+SIM_CXX ?= verilator
+VERILATOR ?= verilator
+CXX ?= g++
+
+TOP_BUILD := $(BUILD)/top
+TOP_HARNESS := $(TOP_BUILD)/obj/Vdfc_top
+TOP_RTL_F := $(wildcard rtl/dfc_top.f)
+TOP_RTL := $(if $(TOP_RTL_F),-f $(TOP_RTL_F),+incdir+rtl/include rtl/dfc_top.v $(wildcard rtl/core/*.v rtl/ram/*.v))
+TOP_MACRO_MODELS := $(wildcard dv/models/fake*.v)
+TOP_CHECKERS := dv/checkers/dfc_axis_checker.sv dv/checkers/dfc_axil_checker.sv
+TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp driver.cpp crc.cpp range_cover.cpp)
+TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp tests.cpp)
+TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
+TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath $(TOP_BUILD)) -I$(abspath dv/model) \
+	-I$(abspath dv/top) -I$(abspath sw)
+TOP_VFLAGS := --cc --exe --build -j $(JOBS) --top-module dfc_top --assert \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	+incdir+rtl/include --Mdir $(TOP_BUILD)/obj -o Vdfc_top \
+	-CFLAGS "$(TOP_CXXFLAGS)"
+TOP_DEFS_PERL := if (/^`define\s+DFC_(\w+)\s+(\d+\x27([dhb]))?([0-9A-Fa-f]+)\s*$$/) { my ($$n, $$b, $$v) = ($$1, $$3, $$4); $$v = "0x$$v" if defined $$b && $$b eq "h"; $$v = oct("0b$$v") if defined $$b && $$b eq "b"; print "\#define DEF_$$n $$v\n" }
+TOP_TEST ?= smoke
+TOP_SEED ?= 1
+
+.PHONY: range-cover top-run top-figures
+
+# The model reads the shared definitions through a generated C header
+$(TOP_DEFS_H): rtl/include/dfc_defs.vh dv/top/top.mk
+	@mkdir -p $(TOP_BUILD)
+	perl -ne '$(TOP_DEFS_PERL)' $< > $@
+
+$(TOP_HARNESS): $(TOP_DEFS_H) $(TOP_MODEL_SRC) $(TOP_BENCH_SRC) $(wildcard dv/model/*.h dv/top/*.h) \
+		$(TOP_CHECKERS) $(TOP_RTL_F) $(wildcard rtl/*.v rtl/core/*.v rtl/ram/*.v) sw/dfc_regs.h
+	@mkdir -p $(TOP_BUILD)
+	@echo "top: building the harness"
+	$(SIM_CXX) $(TOP_VFLAGS) $(TOP_RTL) $(TOP_MACRO_MODELS) $(TOP_CHECKERS) \
+	  $(abspath $(TOP_MODEL_SRC) $(TOP_BENCH_SRC))
+
+# Range cover of the reference example, run with the tests
+$(TOP_BUILD)/test_range_cover: dv/model/test_range_cover.cpp dv/model/range_cover.cpp
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -o $@ $^
+
+range-cover: $(TOP_BUILD)/test_range_cover
+	$<
+
+test: range-cover
+
+# One top-level test, for example make top-run TOP_TEST=line_rate TOP_SEED=3
+top-run: $(TOP_HARNESS)
+	$(TOP_HARNESS) +test=$(TOP_TEST) +seed=$(TOP_SEED)
+
+# Measured figures of the throughput tests
+top-figures: $(TOP_HARNESS)
+	@for t in line_rate burst_rate; do \
+	  $(TOP_HARNESS) +test=$$t +seed=1 | grep -E '^(RESULT|TEST)'; \
+	done
