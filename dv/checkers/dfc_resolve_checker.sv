@@ -40,10 +40,20 @@ module dfc_resolve_checker #(
 
   default disable iff (rst);
 
-  // Input history, cleared by reset
-  logic [LAT-1:0] lookup_history;
-  logic [LAT-1:0] known_history;
-  logic           ready_last;
+  // Input history
+  logic [      LAT-1:0] lookup_history;
+  logic [      LAT-1:0] known_history;
+  logic                 ready_last;
+  logic [`DFC_LS_W-1:0] ls_history     [LAT];
+  logic                 ls_known;
+
+  // Slots from before reset may carry unknown state in simulation
+  always_ff @(posedge clk) begin
+    ls_history[0] <= ls;
+    for (int s = 1; s < LAT; s++) ls_history[s] <= ls_history[s-1];
+  end
+
+  assign ls_known = !$isunknown(ls_history[LAT-1]);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -106,7 +116,8 @@ module dfc_resolve_checker #(
 
   // Fixed latency, and headers without a lookup pass unchanged
   pass_through :
-  assert property (known_history[LAT-1] && !lookup_history[LAT-1] |-> out_ls == $past(ls, LAT))
+  assert property (known_history[LAT-1] && !lookup_history[LAT-1] && ls_known |->
+                   out_ls == ls_history[LAT-1])
   else begin
     failures++;
     $error("%m: lookup state changed for a header not looked up here");
