@@ -1,0 +1,218 @@
+// Parser checker
+
+`include "dfc_defs.vh"
+
+module dfc_parser_checker (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   in_valid,
+    input logic                   in_upd,
+    input logic [`DFC_META_W-1:0] in_meta,
+    input logic                   out_valid,
+    input logic                   out_upd,
+    input logic [  `DFC_HV_W-1:0] out_hv,
+    input logic [`DFC_META_W-1:0] out_meta
+);
+
+  localparam int LAT = `DFC_PARSE_LAT;
+  localparam int LEN_W = `DFC_LEN_W;
+  localparam int WIN_W = `DFC_META_WIN_W;
+  localparam int HV_INNER = 8 * `DFC_HV_INNER;
+  localparam int HV_BLOCK_W = 8 * `DFC_HV_BLOCK_BYTES;
+  localparam int HV_TUN_TYPE = 8 * `DFC_HV_TUN_TYPE;
+  localparam int HV_TUN_ID = 8 * `DFC_HV_TUN_ID;
+  localparam int HV_SPARE = 8 * (`DFC_HV_FRAME_LEN + 2);
+  localparam int HV_SPARE_W = `DFC_HV_W - HV_SPARE;
+  localparam int HV_OUTER_L4TYPE = 8 * (`DFC_HV_OUTER + `DFC_L_L4TYPE);
+  localparam int HV_INNER_L4TYPE = 8 * (`DFC_HV_INNER + `DFC_L_L4TYPE);
+
+  // Unpack the fields under check
+  logic [     WIN_W-1:0] in_window;
+  logic [     WIN_W-1:0] out_window;
+  logic [     LEN_W-1:0] out_length;
+  logic                  out_estimated;
+  logic                  out_ended;
+  logic [          15:0] frame_length;
+  logic [          15:0] pflags;
+  logic [           7:0] tunnel_type;
+  logic [          31:0] tunnel_id;
+  logic [HV_BLOCK_W-1:0] inner_block;
+  logic [          23:0] tunnel_pad;
+  logic [HV_SPARE_W-1:0] tail_pad;
+
+  assign in_window = in_meta[`DFC_META_WIN+:WIN_W];
+  assign out_window = out_meta[`DFC_META_WIN+:WIN_W];
+  assign out_length = out_meta[`DFC_META_LEN+:LEN_W];
+  assign out_estimated = out_meta[`DFC_META_LEN_EST];
+  assign out_ended = out_meta[`DFC_META_ENDED];
+  assign frame_length = {out_hv[8*`DFC_HV_FRAME_LEN+:8], out_hv[8*`DFC_HV_FRAME_LEN+8+:8]};
+  assign pflags = {out_hv[8*`DFC_HV_PFLAGS+:8], out_hv[8*`DFC_HV_PFLAGS+8+:8]};
+  assign tunnel_type = out_hv[HV_TUN_TYPE+:8];
+  assign tunnel_id = out_hv[HV_TUN_ID+:32];
+  assign inner_block = out_hv[HV_INNER+:HV_BLOCK_W];
+  assign tunnel_pad = out_hv[HV_TUN_TYPE+8+:24];
+  assign tail_pad = out_hv[HV_SPARE+:HV_SPARE_W];
+
+  // Track the slots that must come out
+  logic [LAT-1:0] valid_line;
+  logic [LAT-1:0] upd_line;
+  logic [`DFC_META_LEN-1:0] meta_line[LAT];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid_line <= '0;
+      upd_line   <= '0;
+    end else begin
+      valid_line <= {valid_line[LAT-2:0], in_valid};
+      upd_line   <= {upd_line[LAT-2:0], in_upd};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    meta_line[0] <= in_meta[`DFC_META_LEN-1:0];
+    for (int i = 1; i < LAT; i++) begin
+      meta_line[i] <= meta_line[i-1];
+    end
+  end
+
+  // Inputs
+  input_not_both :
+  assert property (@(posedge clk) disable iff (rst) !(in_valid && in_upd))
+  else $error("%m: valid and upd together at the input");
+
+  input_meta_known :
+  assert property (@(posedge clk) disable iff (rst) in_valid |-> !$isunknown(in_meta))
+  else $error("%m: input meta has X bits");
+
+  input_window_size :
+  assert property (@(posedge clk) disable iff (rst) in_valid |-> in_window <= `DFC_WIN_BYTES)
+  else $error("%m: captured byte count %0d past the window", in_window);
+
+  // Fixed latency
+  valid_latency :
+  assert property (@(posedge clk) disable iff (rst) out_valid == valid_line[LAT-1])
+  else $error("%m: out_valid is not in_valid delayed by %0d cycles", LAT);
+
+  upd_latency :
+  assert property (@(posedge clk) disable iff (rst) out_upd == upd_line[LAT-1])
+  else $error("%m: out_upd is not in_upd delayed by %0d cycles", LAT);
+
+  meta_passes :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> out_meta[`DFC_META_LEN-1:0] == meta_line[LAT-1])
+  else $error("%m: meta fields changed on the way through");
+
+  // Outputs known
+  hv_known :
+  assert property (@(posedge clk) disable iff (rst) out_valid |-> !$isunknown(out_hv))
+  else $error("%m: header vector has X bits");
+
+  meta_known :
+  assert property (@(posedge clk) disable iff (rst) out_valid |-> !$isunknown(out_meta))
+  else $error("%m: output meta has X bits");
+
+  // Length and flags agree with meta
+  frame_length_matches :
+  assert property (@(posedge clk) disable iff (rst) out_valid |-> frame_length == 16'(out_length))
+  else $error("%m: frame length %0d differs from meta length %0d", frame_length, out_length);
+
+  ended_length :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_ended |-> out_length == LEN_W'(out_window) && !out_estimated)
+  else $error("%m: an ended frame is not given its captured length");
+
+  estimate_value :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && out_estimated |-> out_length == LEN_W'(`DFC_WIN_BYTES))
+  else $error("%m: an estimated length is not the window size");
+
+  len_est_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> pflags[`DFC_PF_LEN_EST] == out_estimated)
+  else $error("%m: len_est flag differs from meta");
+
+  frame_err_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> pflags[`DFC_PF_FRAME_ERR] == out_meta[`DFC_META_FRAME_ERR])
+  else $error("%m: frame_err flag differs from meta");
+
+  // Tunnel fields
+  tunnel_type_matches_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> pflags[`DFC_PF_TUNNEL] == (tunnel_type != `DFC_TUN_NONE))
+  else $error("%m: tunnel flag and tunnel type %0d disagree", tunnel_type);
+
+  tunnel_type_known :
+  assert property (@(posedge clk) disable iff (rst) out_valid |-> tunnel_type <= `DFC_TUN_GTPU)
+  else $error("%m: unknown tunnel type %0d", tunnel_type);
+
+  no_tunnel_no_inner :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && !pflags[`DFC_PF_TUNNEL] |-> inner_block == '0 && tunnel_id == '0)
+  else $error("%m: inner or tunnel fields set without a tunnel");
+
+  // Layer flags nest
+  inner_needs_tunnel :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && (pflags[`DFC_PF_INNER_L2] || pflags[`DFC_PF_INNER_L3]) |->
+          pflags[`DFC_PF_TUNNEL])
+  else $error("%m: inner layer flag without a tunnel");
+
+  inner_l4_needs_l3 :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && pflags[`DFC_PF_INNER_L4] |-> pflags[`DFC_PF_INNER_L3])
+  else $error("%m: inner L4 flag without inner L3");
+
+  outer_l4_needs_l3 :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && pflags[`DFC_PF_OUTER_L4] |-> pflags[`DFC_PF_OUTER_L3])
+  else $error("%m: outer L4 flag without outer L3");
+
+  tunnel_needs_outer_l3 :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid && pflags[`DFC_PF_TUNNEL] |-> pflags[`DFC_PF_OUTER_L3])
+  else $error("%m: tunnel without an outer L3 header");
+
+  l4_type_known :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> out_hv[HV_OUTER_L4TYPE+:8] <= `DFC_L4_OTHER &&
+          out_hv[HV_INNER_L4TYPE+:8] <= `DFC_L4_OTHER)
+  else $error("%m: unknown L4 type");
+
+  // Unused bytes stay clear
+  spare_bytes_clear :
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> tunnel_pad == '0 && tail_pad == '0 && pflags[15:9] == '0)
+  else $error("%m: spare header vector bits are not 0");
+
+  // Coverage
+  cover_parse_error :
+  cover property (@(posedge clk) disable iff (rst) out_valid && pflags[`DFC_PF_PARSE_ERR]);
+
+  cover_length_estimated :
+  cover property (@(posedge clk) disable iff (rst) out_valid && out_estimated);
+
+  cover_inner_l4 :
+  cover property (@(posedge clk) disable iff (rst) out_valid && pflags[`DFC_PF_INNER_L4]);
+
+  cover_upd_passes :
+  cover property (@(posedge clk) disable iff (rst) out_upd);
+
+  for (genvar t = 1; t <= 4; t++) begin : g_tunnel_cover
+    cover_tunnel :
+    cover property (@(posedge clk) disable iff (rst) out_valid && tunnel_type == t);
+  end
+
+endmodule
+
+bind dfc_parser dfc_parser_checker u_parser_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .in_valid (in_valid),
+    .in_upd   (in_upd),
+    .in_meta  (in_meta),
+    .out_valid(out_valid),
+    .out_upd  (out_upd),
+    .out_hv   (out_hv),
+    .out_meta (out_meta)
+);
