@@ -112,6 +112,8 @@ module dfc_update_decode #(
   reg [              1:0] order_wr_reg;
   reg [              2:0] order_count_reg;
 
+  // Take beat 0 only when its storage is free. A burst needs a bank and any other command the
+  // small buffer, so ready looks at the opcode of the waiting beat.
   assign free_bank = bank_busy_reg[0];
   assign start_ok = beat_is_burst ? !(&bank_busy_reg) : !small_busy_reg;
   assign s_cmd_tready = !rst && (in_cmd_reg || start_ok);

@@ -192,7 +192,8 @@ module dfc_update_seq #(
   assign entry_visible = |(entry_onehot & vis_either);
   assign entry_shadow = |(entry_onehot & vis_shadow);
 
-  // Early burst during a commit wait
+  // Start the burst behind a pending commit when all its rules are invisible in both epochs.
+  // Its rows and actions go out during the drain and its visibility after the view copy.
   wire commit_waiting;
   wire early_ok;
 

@@ -59,6 +59,9 @@ module dfc_update_wc_writer (
   assign shadow_onehot = shadow_epoch ? 2'b10 : 2'b01;
 
   // Step through the rows, each with its action group
+  // The last row sets the shadow visibility unless a commit is pending, and then the sequencer
+  // sends WC_VIS after the view copy. The action group of that slot reaches the resolve unit
+  // behind the row in the same update slot, so no header sees one without the other.
   wire [3:0] row_next;
   wire       enter_last;
 
