@@ -61,11 +61,12 @@ module dfc_update_checker (
   logic        cmd_start;
   logic        cpl_fire;
   logic        order_ok;
+  logic        head_valid;
+  logic [23:0] head_entry;
 
   assign cpl_fire = m_cpl_tvalid && m_cpl_tready;
-  assign order_ok = (order_q.size() != 0) &&
-      (m_cpl_tdata[`DFC_CPL_OPCODE+:8] == order_q[0][7:0]) &&
-      (m_cpl_tdata[`DFC_CPL_TAG+:16] == order_q[0][23:8]);
+  assign order_ok = head_valid && (m_cpl_tdata[`DFC_CPL_OPCODE+:8] == head_entry[7:0]) &&
+      (m_cpl_tdata[`DFC_CPL_TAG+:16] == head_entry[23:8]);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -86,6 +87,8 @@ module dfc_update_checker (
         void'(order_q.pop_front());
       end
     end
+    head_valid = (order_q.size() != 0);
+    head_entry = head_valid ? order_q[0] : '0;
   end
 
   a_cpl_order :

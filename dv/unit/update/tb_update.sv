@@ -143,9 +143,7 @@ module tb_update;
     $error("[%0d] %s", cycle, text);
   endtask
 
-  // ---------------------------------------------------------------------------
   // Table models behind the update bus
-  // ---------------------------------------------------------------------------
 
   logic [127:0] m_lpm_value[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
   logic [7:0] m_lpm_plen[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
@@ -226,8 +224,7 @@ module tb_update;
   endtask
 
   // Check a visibility write against the rule that only the shadow view changes
-  task automatic check_vis_write(string what, logic [1:0] old_vis, logic [1:0] we,
-                                 logic [1:0] val, bit move);
+  task automatic check_vis_write(string what, logic [1:0] we, bit move);
     if (we[m_active] && !move) fail($sformatf("%s changes the active epoch's view", what));
   endtask
 
@@ -276,7 +273,7 @@ module tb_update;
             fail($sformatf("LPM op on table %0d", t));
             return;
           end
-          check_vis_write("LPM op", m_lpm_vis[t][e], upd_vis_we, upd_vis_val, 0);
+          check_vis_write("LPM op", upd_vis_we, 0);
           if (upd_op == `DFC_UOP_LPM_WRITE) begin
             if (m_lpm_vis[t][e] != 2'b00) fail($sformatf("LPM write into visible entry %0d/%0d", t, e));
             m_lpm_value[t][e] = upd_data[127:0];
@@ -287,7 +284,7 @@ module tb_update;
         end else if ((upd_op == `DFC_UOP_RNG_WRITE) || (upd_op == `DFC_UOP_RNG_VIS)) begin
           int f = int'(upd_addr[4]);
           int e = int'(upd_addr[3:0]);
-          check_vis_write("range op", m_rng_vis[f][e], upd_vis_we, upd_vis_val, 0);
+          check_vis_write("range op", upd_vis_we, 0);
           if (upd_op == `DFC_UOP_RNG_WRITE) begin
             if (m_rng_vis[f][e] != 2'b00) fail($sformatf("range write into visible entry %0d/%0d", f, e));
             m_rng_low[f][e]   = upd_data[15:0];
@@ -301,7 +298,7 @@ module tb_update;
       end
       `DFC_TGT_KEYBUILD: begin
         if (upd_op != `DFC_UOP_PROF_WRITE) fail("unknown keybuild op");
-        check_vis_write("profile write", 2'b00, upd_vis_we, upd_vis_val, 0);
+        check_vis_write("profile write", upd_vis_we, 0);
         for (int i = 0; i < 2; i++) begin
           if (upd_vis_we[i]) m_prof[s][upd_addr[3:0]][i] = upd_data[`DFC_PROF_W-1:0];
         end
@@ -311,7 +308,7 @@ module tb_update;
         if (upd_op == `DFC_UOP_WC_SEGSWAP) begin
           int a = int'(upd_addr[4:0]);
           int b = int'(upd_addr[9:5]);
-          check_vis_write("segment swap", 2'b00, upd_vis_we, upd_vis_val, 0);
+          check_vis_write("segment swap", upd_vis_we, 0);
           for (int i = 0; i < 2; i++) begin
             if (upd_vis_we[i]) begin
               logic [4:0] keep = m_segmap[s][i][a];
@@ -324,7 +321,7 @@ module tb_update;
             fail($sformatf("wcam op on segment %0d", g));
             return;
           end
-          check_vis_write("wcam op", 2'b00, upd_vis_we, upd_vis_val, 0);
+          check_vis_write("wcam op", upd_vis_we, 0);
           if (upd_op == `DFC_UOP_WC_ROW) begin
             if (|(upd_mask & (m_wc_vis[s][g][0] | m_wc_vis[s][g][1]))) begin
               fail($sformatf("row write into visible rules of segment %0d", g));
@@ -364,7 +361,7 @@ module tb_update;
             end
           end
         end else if (upd_op == `DFC_UOP_DEF_WRITE) begin
-          check_vis_write("default write", 2'b00, upd_vis_we, upd_vis_val, 0);
+          check_vis_write("default write", upd_vis_we, 0);
           for (int i = 0; i < 2; i++) begin
             if (upd_vis_we[i]) m_def[s][upd_addr[3:0]][i] = upd_data[`DFC_ACT_W-1:0];
           end
@@ -390,18 +387,18 @@ module tb_update;
             bit move = (upd_vis_we == 2'b11);
             if (m_latch[s][t] != b) fail($sformatf("EX_WRITE to bucket %0d not latched", b));
             if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
-            check_vis_write("EX_WRITE", model_place_vis(p), upd_vis_we, upd_vis_val, move);
+            check_vis_write("EX_WRITE", upd_vis_we, move);
             if (move && (upd_vis_val != 2'b11)) fail("move-back write without both bits");
             m_ex[p] = upd_data[`DFC_EXE_W-1:0];
             m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
           end
           `DFC_UOP_EX_VIS: begin
-            check_vis_write("EX_VIS", model_place_vis(p), upd_vis_we, upd_vis_val, 0);
+            check_vis_write("EX_VIS", upd_vis_we, 0);
             m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
           end
           `DFC_UOP_EX_STASH_WR: begin
             if (m_stash_vis[s][e] != 2'b00) fail("EX_STASH_WR into a visible entry");
-            check_vis_write("EX_STASH_WR", m_stash_vis[s][e], upd_vis_we, upd_vis_val, 0);
+            check_vis_write("EX_STASH_WR", upd_vis_we, 0);
             m_stash[s][e] = upd_data[`DFC_EXE_W-1:0];
             m_stash_vis[s][e] = (m_stash_vis[s][e] & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
           end
@@ -421,7 +418,7 @@ module tb_update;
               end
               if (!found) fail("stash entry cleared before its copy is visible");
             end
-            check_vis_write("EX_STASH_VIS", m_stash_vis[s][e], upd_vis_we, upd_vis_val, move);
+            check_vis_write("EX_STASH_VIS", upd_vis_we, move);
             m_stash_vis[s][e] = (m_stash_vis[s][e] & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
           end
           `DFC_UOP_EX_STASH_RD: begin
@@ -493,7 +490,8 @@ module tb_update;
 
   always @(negedge clk) begin
     int stage_at;
-    bit ready = 0;
+    bit ready;
+    ready = 0;
     stage_at = AT_STAGE0 + `DFC_STAGE_LAT * int'(upd_stage);
     if (!rst && upd_valid && (int'(upd_stage) < NUM_STAGES || upd_target == `DFC_TGT_COMPRESS)) begin
       case (upd_target)
@@ -559,7 +557,8 @@ module tb_update;
         if (expected_times.size() == 0) begin
           fail("commit armed without a COMMIT command");
         end else begin
-          longint unsigned want = expected_times.pop_front();
+          longint unsigned want;
+          want = expected_times.pop_front();
           if (commit_time !== want) fail($sformatf("commit time %0d, expected %0d", commit_time, want));
         end
         armed <= 1'b1;
@@ -580,9 +579,7 @@ module tb_update;
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Reference model of the command semantics
-  // ---------------------------------------------------------------------------
 
   logic [127:0] r_lpm_value[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
   logic [7:0] r_lpm_plen[`DFC_LPM_TABLES][`DFC_LPM_ENTRIES];
@@ -948,9 +945,7 @@ module tb_update;
     endcase
   endtask
 
-  // ---------------------------------------------------------------------------
   // Command driver, completion monitor and comparisons
-  // ---------------------------------------------------------------------------
 
   beat_t drive_data_q[$];
   bit drive_last_q[$];
@@ -1154,9 +1149,7 @@ module tb_update;
     if (events_refused != expected_refused) fail($sformatf("%s: refused events %0d, expected %0d", where, events_refused, expected_refused));
   endtask
 
-  // ---------------------------------------------------------------------------
   // Command builders
-  // ---------------------------------------------------------------------------
 
   function automatic action_t random_action(int stage);
     action_t a = {$urandom(), $urandom(), $urandom()};
@@ -1287,9 +1280,7 @@ module tb_update;
     return key;
   endfunction
 
-  // ---------------------------------------------------------------------------
   // Tests
-  // ---------------------------------------------------------------------------
 
   task automatic apply_reset(int cycles_high, bit nop_first = 0);
     beat_t beats[$];
@@ -1852,9 +1843,7 @@ module tb_update;
     stall_percent = 20;
   endtask
 
-  // ---------------------------------------------------------------------------
   // Main sequence
-  // ---------------------------------------------------------------------------
 
   initial begin
     $display("tb_update: %s instance, %0d stages, L = %0d", DIRECTION == 0 ? "receive" : "transmit",
