@@ -119,6 +119,9 @@ module dfc_parse_ext #(
         offset_next = ext_end[OFFSET_W-1:0];
         proto_next  = next_header;
       end else begin
+        // The protocol after a truncated extension header is unknown, so it
+        // is cleared rather than left at that header's type.
+        hv_next[HV_PROTO+:8] = 8'h00;
         hv_next[HV_PARSE_ERR] = 1'b1;
         kind_next = KIND_NONE;
       end
