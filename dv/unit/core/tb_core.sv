@@ -41,6 +41,7 @@ module tb_core;
   typedef struct {
     logic [15:0] seq;
     logic        frame_err;
+    logic [63:0] ts;
   } header_t;
 
   // Clock, resets and time
@@ -101,6 +102,7 @@ module tb_core;
   header_t         waiting      [INSTANCES] [PORTS] [$];
   result_t         expected     [INSTANCES] [    $];
   logic    [ 11:0] default_queue[INSTANCES] [PORTS];
+  logic    [ 63:0] commit_at    [INSTANCES];
   int              started      [INSTANCES] [PORTS];
   int              accepted     [INSTANCES] [PORTS];
   int              refused      [INSTANCES] [PORTS];
@@ -204,8 +206,8 @@ module tb_core;
     end
   end
 
-  // Nanosecond time bus
-  always @(negedge clk) begin
+  // Nanosecond time bus, stable from one rising edge to the next
+  always @(posedge clk) begin
     time_ns <= time_ns + 64'd3;
   end
 
@@ -215,6 +217,7 @@ module tb_core;
     record = '0;
     record[79:64] = header.seq;
     record[111] = port[0];
+    record[120] = (header.ts >= commit_at[inst]);
     if (header.frame_err) begin
       record[93:92] = 2'd1;
       record[112]   = 1'b1;
@@ -239,6 +242,14 @@ module tb_core;
         waiting[inst][port].delete();
         if (tap_valid[inst][port]) in_frame[inst][port] = !tap_last[inst][port];
       end
+      for (int port = 0; port < PORTS; port++) begin
+        default_queue[inst][port] = '0;
+        started[inst][port] = 0;
+        accepted[inst][port] = 0;
+        refused[inst][port] = 0;
+        frame_errors[inst][port] = 0;
+      end
+      commit_at[inst] = '1;
       expected[inst].delete();
       return;
     end
@@ -273,7 +284,11 @@ module tb_core;
       if (!tap_valid[inst][port]) continue;
       if (!in_frame[inst][port]) begin
         started[inst][port]++;
-        open_header[inst][port] = '{seq: seq_count[inst][port], frame_err: tap_user[inst][port]};
+        open_header[inst][port] = '{
+            seq: seq_count[inst][port],
+            frame_err: tap_user[inst][port],
+            ts: time_ns
+        };
         seq_count[inst][port]++;
         capturing[inst][port] = !tap_last[inst][port];
         if (tap_last[inst][port]) begin
@@ -538,6 +553,128 @@ module tb_core;
     cpl_ready[inst] = 1'b0;
   endtask
 
+  // COMMIT with time T, answered once the switch is done
+  task automatic commit_command(int inst, logic [15:0] tag, logic [63:0] switch_time);
+    logic [255:0] beat;
+    beat = '0;
+    beat[7:0] = `DFC_OP_COMMIT;
+    beat[15:8] = 8'd1;
+    beat[31:16] = tag;
+    beat[127:64] = switch_time;
+    @(negedge clk);
+    cmd_data[inst]  = beat;
+    cmd_last[inst]  = 1'b1;
+    cmd_valid[inst] = 1'b1;
+    do @(posedge clk); while (!cmd_ready[inst]);
+    @(negedge clk);
+    cmd_valid[inst] = 1'b0;
+    cmd_last[inst]  = 1'b0;
+    cpl_ready[inst] = 1'b1;
+    while (!cpl_valid[inst]) @(negedge clk);
+    if (cpl_data[inst][7:0] !== `DFC_OP_COMMIT || cpl_data[inst][15:8] !== `DFC_ST_OK ||
+        cpl_data[inst][31:16] !== tag) begin
+      failures++;
+      $error("%s: COMMIT completion %h", NAME[inst], cpl_data[inst][63:0]);
+    end else begin
+      $display("%s: COMMIT at %0d completed OK at time %0d", NAME[inst], switch_time, time_ns);
+    end
+    @(negedge clk);
+    cpl_ready[inst] = 1'b0;
+  endtask
+
+  // Return just before the cycle whose time is WHEN
+  task automatic wait_time(logic [63:0] when);
+    do @(negedge clk); while (time_ns + 64'd3 < when);
+    if (time_ns + 64'd3 != when) begin
+      failures++;
+      $error("time %0d already passed", when);
+    end
+  endtask
+
+  // Frames around a timed commit, one stamped exactly T and one just before
+  task automatic commit_phase();
+    logic [63:0] switch_time;
+    switch_time = time_ns + 64'd600;
+    for (int inst = 0; inst < INSTANCES; inst++) commit_at[inst] = switch_time;
+    fork
+      commit_command(0, 16'h0C01, switch_time);
+      commit_command(1, 16'h0C02, switch_time);
+      begin
+        tap_traffic(0, 0, 3);
+        wait_time(switch_time);
+        send_frame(0, 0, 64, 1'b0);
+        tap_traffic(0, 0, 3);
+      end
+      begin
+        tap_traffic(0, 1, 3);
+        wait_time(switch_time - 64'd3);
+        send_frame(0, 1, 130, 1'b0);
+        tap_traffic(0, 1, 3);
+      end
+      begin
+        tap_traffic(1, 0, 3);
+        wait_time(switch_time - 64'd3);
+        send_frame(1, 0, 64, 1'b0);
+        tap_traffic(1, 0, 3);
+      end
+      begin
+        tap_traffic(1, 1, 3);
+        wait_time(switch_time);
+        send_frame(1, 1, 150, 1'b0);
+        tap_traffic(1, 1, 3);
+      end
+    join
+  endtask
+
+  // Receive reset in mid-traffic while the transmit instance runs
+  task automatic reset_phase();
+    logic [31:0] id;
+    @(negedge clk);
+    fork
+      tap_traffic(1, 0, 8);
+      tap_traffic(1, 1, 8);
+      begin
+        // Frame cut by the reset, then one in the first cycle after it
+        send_frame(0, 0, 300, 1'b0);
+        @(negedge clk);
+        send_frame(0, 0, 64, 1'b0);
+        tap_traffic(0, 0, 3);
+      end
+      begin
+        // Frame started during the reset and ended after it
+        repeat (3) @(negedge clk);
+        send_frame(0, 1, 200, 1'b0);
+        tap_traffic(0, 1, 3);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        rst[0] = 1'b1;
+        repeat (5) @(negedge clk);
+        rst[0] = 1'b0;
+        // Read in the first cycle after the reset
+        araddr[0] = REG_ID;
+        arvalid[0] = 1'b1;
+        @(posedge clk);
+        if (!arready[0]) begin
+          failures++;
+          $error("rx: register port not ready in the first cycle after reset");
+        end
+        while (!arready[0]) @(posedge clk);
+        @(negedge clk);
+        arvalid[0] = 1'b0;
+        rready[0]  = 1'b1;
+        while (!rvalid[0]) @(negedge clk);
+        id = rdata[0];
+        @(negedge clk);
+        rready[0] = 1'b0;
+        if (id !== 32'h44464301) begin
+          failures++;
+          $error("rx: ID reads %h in the first cycle after reset", id);
+        end
+      end
+    join
+  endtask
+
   // Wait until every expected result has come out
   task automatic drain();
     repeat (LATENCY[0] + SETTLE_CYCLES) @(negedge clk);
@@ -598,6 +735,7 @@ module tb_core;
         in_frame[inst][port] = 1'b0;
       end
       results_seen[inst] = 0;
+      commit_at[inst] = '1;
     end
 
     $display("reset");
@@ -700,6 +838,19 @@ module tb_core;
     repeat (4) @(negedge clk);
     expect_reg(0, REG_CMD_DONE, 32'd1, "CMD_DONE");
     expect_reg(1, REG_CMD_DONE, 32'd1, "CMD_DONE");
+
+    // Timed commit
+    $display("timed commit");
+    commit_phase();
+    drain();
+    expect_reg(0, 12'h160, 32'd1, "COMMITS");
+    expect_reg(1, 12'h160, 32'd1, "COMMITS");
+    expect_reg(0, REG_CMD_DONE, 32'd2, "CMD_DONE");
+
+    // Reset of one instance in mid-traffic
+    $display("receive reset in mid-traffic");
+    reset_phase();
+    drain();
 
     // Statistics
     $display("statistics");
