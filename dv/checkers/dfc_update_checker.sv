@@ -3,27 +3,27 @@
 `include "dfc_defs.vh"
 
 module dfc_update_checker (
-    input logic                        clk,
-    input logic                        rst,
-    input logic                        s_cmd_tvalid,
-    input logic                        s_cmd_tready,
-    input logic [      `DFC_CMD_W-1:0] s_cmd_tdata,
-    input logic                        s_cmd_tlast,
-    input logic                        m_cpl_tvalid,
-    input logic                        m_cpl_tready,
-    input logic [      `DFC_CPL_W-1:0] m_cpl_tdata,
-    input logic                        commit_valid,
-    input logic                        view_copy,
-    input logic                        upd_valid,
-    input logic                        upd_ready,
-    input logic [      `DFC_TGT_W-1:0] upd_target,
-    input logic [                 1:0] upd_stage,
-    input logic [   `DFC_UPD_OP_W-1:0] upd_op,
-    input logic [ `DFC_UPD_ADDR_W-1:0] upd_addr,
-    input logic [                 1:0] upd_vis_we,
-    input logic [                 1:0] upd_vis_val,
-    input logic [ `DFC_UPD_MASK_W-1:0] upd_mask,
-    input logic [ `DFC_UPD_DATA_W-1:0] upd_data
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       s_cmd_tvalid,
+    input logic                       s_cmd_tready,
+    input logic [     `DFC_CMD_W-1:0] s_cmd_tdata,
+    input logic                       s_cmd_tlast,
+    input logic                       m_cpl_tvalid,
+    input logic                       m_cpl_tready,
+    input logic [     `DFC_CPL_W-1:0] m_cpl_tdata,
+    input logic                       commit_valid,
+    input logic                       view_copy,
+    input logic                       upd_valid,
+    input logic                       upd_ready,
+    input logic [     `DFC_TGT_W-1:0] upd_target,
+    input logic [                1:0] upd_stage,
+    input logic [  `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [`DFC_UPD_ADDR_W-1:0] upd_addr,
+    input logic [                1:0] upd_vis_we,
+    input logic [                1:0] upd_vis_val,
+    input logic [`DFC_UPD_MASK_W-1:0] upd_mask,
+    input logic [`DFC_UPD_DATA_W-1:0] upd_data
 );
 
   // Quiet ports in reset
@@ -34,12 +34,18 @@ module dfc_update_checker (
   // Stream handshakes
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (rst)
-      s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(s_cmd_tdata) && $stable(s_cmd_tlast))
+      s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(
+      s_cmd_tdata
+  ) && $stable(
+      s_cmd_tlast
+  ))
   else $error("s_cmd beat changed before it was taken");
 
   a_cpl_stable :
   assert property (@(posedge clk) disable iff (rst)
-      m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(m_cpl_tdata))
+      m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(
+      m_cpl_tdata
+  ))
   else $error("m_cpl beat changed before it was taken");
 
   a_cpl_zero :
@@ -50,13 +56,27 @@ module dfc_update_checker (
   // Update request held until taken
   a_upd_hold :
   assert property (@(posedge clk) disable iff (rst)
-      upd_valid && !upd_ready |=> upd_valid && $stable(upd_target) && $stable(upd_stage) &&
-      $stable(upd_op) && $stable(upd_addr) && $stable(upd_vis_we) && $stable(upd_vis_val) &&
-      $stable(upd_mask) && $stable(upd_data))
+      upd_valid && !upd_ready |=> upd_valid && $stable(
+      upd_target
+  ) && $stable(
+      upd_stage
+  ) && $stable(
+      upd_op
+  ) && $stable(
+      upd_addr
+  ) && $stable(
+      upd_vis_we
+  ) && $stable(
+      upd_vis_val
+  ) && $stable(
+      upd_mask
+  ) && $stable(
+      upd_data
+  ))
   else $error("update request changed before upd_ready");
 
   // Commands in arrival order
-  logic [23:0] order_q[$];
+  logic [23:0] order_q      [$];
   logic [23:0] pending_head;
   logic        cmd_start;
   logic        cpl_fire;
@@ -78,7 +98,8 @@ module dfc_update_checker (
           pending_head = {s_cmd_tdata[`DFC_CMD_TAG+:16], s_cmd_tdata[`DFC_CMD_OPCODE+:8]};
         end
         if (s_cmd_tlast) begin
-          order_q.push_back(cmd_start ? {s_cmd_tdata[`DFC_CMD_TAG+:16],
+          order_q.push_back(
+              cmd_start ? {s_cmd_tdata[`DFC_CMD_TAG+:16],
                                          s_cmd_tdata[`DFC_CMD_OPCODE+:8]} : pending_head);
         end
         cmd_start <= s_cmd_tlast;

@@ -1,6 +1,5 @@
 // Update engine testbench
 
-`timescale 1ns / 1ps
 `include "dfc_defs.vh"
 
 module tb_update;
@@ -48,7 +47,7 @@ module tb_update;
   // Clock, reset and time
   logic clk = 1'b0;
   logic rst = 1'b1;
-  always #1.5625 clk = ~clk;
+  always #1 clk = ~clk;
 
   int cycle = 0;
   int reset_cycle = 0;
@@ -60,39 +59,39 @@ module tb_update;
   assign time_ns = 64'(cycle) * NS_PER_CYCLE;
 
   // Device ports
-  logic                         s_cmd_tvalid;
-  logic                         s_cmd_tready;
-  logic [       `DFC_CMD_W-1:0] s_cmd_tdata;
-  logic                         s_cmd_tlast;
-  logic                         m_cpl_tvalid;
-  logic                         m_cpl_tready;
-  logic [       `DFC_CPL_W-1:0] m_cpl_tdata;
-  logic                         commit_valid;
-  logic [      `DFC_TIME_W-1:0] commit_time;
-  logic                         commit_switch;
-  logic                         active_epoch;
-  logic                         view_copy;
-  logic                         view_copy_epoch;
-  logic                         upd_valid;
-  logic [       `DFC_TGT_W-1:0] upd_target;
-  logic [                  1:0] upd_stage;
-  logic [    `DFC_UPD_OP_W-1:0] upd_op;
-  logic [  `DFC_UPD_ADDR_W-1:0] upd_addr;
-  logic [                  1:0] upd_vis_we;
-  logic [                  1:0] upd_vis_val;
-  logic [  `DFC_UPD_MASK_W-1:0] upd_mask;
-  logic [  `DFC_UPD_DATA_W-1:0] upd_data;
-  logic                         upd_ready;
-  logic                         upd_rsp_valid;
-  logic [   `DFC_UPD_RSP_W-1:0] upd_rsp_data;
-  logic [       `DFC_TGT_W-1:0] vq_target;
-  logic [                  1:0] vq_stage;
-  logic [  `DFC_UPD_ADDR_W-1:0] vq_addr;
+  logic                           s_cmd_tvalid;
+  logic                           s_cmd_tready;
+  logic [         `DFC_CMD_W-1:0] s_cmd_tdata;
+  logic                           s_cmd_tlast;
+  logic                           m_cpl_tvalid;
+  logic                           m_cpl_tready;
+  logic [         `DFC_CPL_W-1:0] m_cpl_tdata;
+  logic                           commit_valid;
+  logic [        `DFC_TIME_W-1:0] commit_time;
+  logic                           commit_switch;
+  logic                           active_epoch;
+  logic                           view_copy;
+  logic                           view_copy_epoch;
+  logic                           upd_valid;
+  logic [         `DFC_TGT_W-1:0] upd_target;
+  logic [                    1:0] upd_stage;
+  logic [      `DFC_UPD_OP_W-1:0] upd_op;
+  logic [    `DFC_UPD_ADDR_W-1:0] upd_addr;
+  logic [                    1:0] upd_vis_we;
+  logic [                    1:0] upd_vis_val;
+  logic [    `DFC_UPD_MASK_W-1:0] upd_mask;
+  logic [    `DFC_UPD_DATA_W-1:0] upd_data;
+  logic                           upd_ready;
+  logic                           upd_rsp_valid;
+  logic [     `DFC_UPD_RSP_W-1:0] upd_rsp_data;
+  logic [         `DFC_TGT_W-1:0] vq_target;
+  logic [                    1:0] vq_stage;
+  logic [    `DFC_UPD_ADDR_W-1:0] vq_addr;
   logic [2*`DFC_WC_SEG_RULES-1:0] vq_vis;
-  logic                         ev_cmd_done;
-  logic [                  6:0] ev_cmd_err;
-  logic                         ev_commit;
-  logic                         ev_ex_refused;
+  logic                           ev_cmd_done;
+  logic [                    6:0] ev_cmd_err;
+  logic                           ev_commit;
+  logic                           ev_ex_refused;
 
   dfc_update #(
       .DIRECTION (DIRECTION),
@@ -275,7 +274,8 @@ module tb_update;
           end
           check_vis_write("LPM op", upd_vis_we, 0);
           if (upd_op == `DFC_UOP_LPM_WRITE) begin
-            if (m_lpm_vis[t][e] != 2'b00) fail($sformatf("LPM write into visible entry %0d/%0d", t, e));
+            if (m_lpm_vis[t][e] != 2'b00)
+              fail($sformatf("LPM write into visible entry %0d/%0d", t, e));
             m_lpm_value[t][e] = upd_data[127:0];
             m_lpm_plen[t][e]  = upd_data[135:128];
             m_lpm_class[t][e] = upd_data[143:136];
@@ -286,7 +286,8 @@ module tb_update;
           int e = int'(upd_addr[3:0]);
           check_vis_write("range op", upd_vis_we, 0);
           if (upd_op == `DFC_UOP_RNG_WRITE) begin
-            if (m_rng_vis[f][e] != 2'b00) fail($sformatf("range write into visible entry %0d/%0d", f, e));
+            if (m_rng_vis[f][e] != 2'b00)
+              fail($sformatf("range write into visible entry %0d/%0d", f, e));
             m_rng_low[f][e]   = upd_data[15:0];
             m_rng_high[f][e]  = upd_data[31:16];
             m_rng_class[f][e] = upd_data[39:32];
@@ -335,7 +336,7 @@ module tb_update;
           end
           if ((upd_op == `DFC_UOP_WC_ROW) && (upd_vis_we != 2'b00)) begin
             row_vis_cycle[s][g] = cycle;
-            row_vis_mask[s][g] = upd_mask;
+            row_vis_mask[s][g]  = upd_mask;
           end
           for (int i = 0; i < 2; i++) begin
             if (upd_vis_we[i]) begin
@@ -407,11 +408,16 @@ module tb_update;
             if (move) begin
               // A move-back clears the stash entry only once the copy is visible in a way
               key_t key = m_stash[s][e][`DFC_EXE_KEY+:`DFC_EX_KEY_W];
-              bit found = 0;
+              bit   found = 0;
               for (int tt = 0; tt < 2; tt++) begin
                 for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
                   int pp = place_index(s, tt, bucket_of(key, tt), ww);
-                  if (m_ex.exists(pp) && (m_ex[pp][`DFC_EXE_ALT-1:0] === m_stash[s][e][`DFC_EXE_ALT-1:0]) && (model_place_vis(pp) == 2'b11)) begin
+                  if (m_ex.exists(
+                          pp
+                      ) && (m_ex[pp][`DFC_EXE_ALT-1:0] === m_stash[s][e][`DFC_EXE_ALT-1:0]) &&
+                          (model_place_vis(
+                          pp
+                      ) == 2'b11)) begin
                     found = 1;
                   end
                 end
@@ -460,7 +466,7 @@ module tb_update;
   endtask
 
   function automatic logic [2*`DFC_WC_SEG_RULES-1:0] model_query(logic [`DFC_TGT_W-1:0] target,
-                                                                   int stage, int addr);
+                                                                 int stage, int addr);
     logic [2*`DFC_WC_SEG_RULES-1:0] vis = '0;
     if (target == `DFC_TGT_COMPRESS) begin
       if (addr[4]) begin
@@ -544,8 +550,9 @@ module tb_update;
         view_copies++;
         if (view_copy_epoch !== m_active) fail("view copy of the wrong epoch");
         if (cycle != switch_cycle + LATENCY) begin
-          fail($sformatf("view copy %0d cycles after the switch, expected %0d", cycle - switch_cycle,
-                         LATENCY));
+          fail($sformatf(
+               "view copy %0d cycles after the switch, expected %0d", cycle - switch_cycle, LATENCY
+               ));
         end
         model_view_copy(view_copy_epoch);
         commit_window <= 0;
@@ -559,7 +566,8 @@ module tb_update;
         end else begin
           longint unsigned want;
           want = expected_times.pop_front();
-          if (commit_time !== want) fail($sformatf("commit time %0d, expected %0d", commit_time, want));
+          if (commit_time !== want)
+            fail($sformatf("commit time %0d, expected %0d", commit_time, want));
         end
         armed <= 1'b1;
         armed_time <= commit_time;
@@ -754,7 +762,7 @@ module tb_update;
       for (int e = 0; e < STASH; e++) begin
         if (r_stash_vis[s][e] == 2'b11) begin
           key_t key = r_stash[s][e][`DFC_EXE_KEY+:`DFC_EX_KEY_W];
-          bit placed = 0;
+          bit   placed = 0;
           for (int t = 0; t < 2 && !placed; t++) begin
             for (int w = 0; w < `DFC_EX_WAYS && !placed; w++) begin
               int p = place_index(s, t, bucket_of(key, t), w);
@@ -774,7 +782,8 @@ module tb_update;
   endtask
 
   // Execute one command on the reference and give its completion
-  task automatic reference_exec(beat_t beats[$], output logic [7:0] status, output logic [31:0] info);
+  task automatic reference_exec(beat_t beats[$], output logic [7:0] status,
+                                output logic [31:0] info);
     beat_t b0 = beats[0];
     logic [7:0] op = b0[7:0];
     int stage = int'(b0[33:32]);
@@ -782,8 +791,8 @@ module tb_update;
     bit known;
     int want;
     status = `DFC_ST_OK;
-    info = '0;
-    want = expected_beats(b0, known);
+    info   = '0;
+    want   = expected_beats(b0, known);
     if (!known || (op inside {`DFC_OP_CNT_READ, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_KEY,
                               `DFC_OP_RSS_TABLE})) begin
       status = `DFC_ST_BAD_OPCODE;
@@ -886,8 +895,11 @@ module tb_update;
               end
             end else begin
               int p = place_index(stage, t, buckets[t], w);
-              if (r_ex.exists(p) && (r_ex[p][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) &&
-                  ref_place_vis(p)[shadow]) begin
+              if (r_ex.exists(
+                      p
+                  ) && (r_ex[p][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) && ref_place_vis(
+                      p
+                  ) [shadow]) begin
                 found_t = t;
                 found_w = w;
               end
@@ -1008,8 +1020,15 @@ module tb_update;
               (m_cpl_tdata[255:64] !== '0)) begin
             fail($sformatf(
                  "completion op %h status %0d tag %0d info %h, expected op %h status %0d tag %0d info %h",
-                 m_cpl_tdata[7:0], m_cpl_tdata[15:8], m_cpl_tdata[31:16], m_cpl_tdata[63:32],
-                 want.opcode, want.status, want.tag, want.info));
+                 m_cpl_tdata[7:0],
+                 m_cpl_tdata[15:8],
+                 m_cpl_tdata[31:16],
+                 m_cpl_tdata[63:32],
+                 want.opcode,
+                 want.status,
+                 want.tag,
+                 want.info
+                 ));
           end
         end
       end
@@ -1044,13 +1063,14 @@ module tb_update;
     logic [7:0] status;
     send(beats, status);
     checks++;
-    if (status !== want) fail($sformatf("%s: reference gives status %0d, test expects %0d", what, status, want));
+    if (status !== want)
+      fail($sformatf("%s: reference gives status %0d, test expects %0d", what, status, want));
   endtask
 
   function automatic beat_t header(logic [7:0] op, int beats, int stage);
     beat_t b = '0;
-    b[7:0] = op;
-    b[15:8] = 8'(beats);
+    b[7:0]   = op;
+    b[15:8]  = 8'(beats);
     b[31:16] = 16'(tag_counter);
     b[33:32] = 2'(stage);
     tag_counter++;
@@ -1076,7 +1096,8 @@ module tb_update;
     int errors_before = errors;
     for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
       for (int e = 0; e < `DFC_LPM_ENTRIES; e++) begin
-        if (m_lpm_vis[t][e] !== r_lpm_vis[t][e]) fail($sformatf("%s: LPM %0d/%0d visibility", where, t, e));
+        if (m_lpm_vis[t][e] !== r_lpm_vis[t][e])
+          fail($sformatf("%s: LPM %0d/%0d visibility", where, t, e));
         else if ((r_lpm_vis[t][e] != 0) && ((m_lpm_value[t][e] !== r_lpm_value[t][e]) ||
                  (m_lpm_plen[t][e] !== r_lpm_plen[t][e]) || (m_lpm_class[t][e] !== r_lpm_class[t][e])))
           fail($sformatf("%s: LPM %0d/%0d contents", where, t, e));
@@ -1084,7 +1105,8 @@ module tb_update;
     end
     for (int f = 0; f < `DFC_RNG_FIELDS; f++) begin
       for (int e = 0; e < `DFC_RNG_ENTRIES; e++) begin
-        if (m_rng_vis[f][e] !== r_rng_vis[f][e]) fail($sformatf("%s: range %0d/%0d visibility", where, f, e));
+        if (m_rng_vis[f][e] !== r_rng_vis[f][e])
+          fail($sformatf("%s: range %0d/%0d visibility", where, f, e));
         else if ((r_rng_vis[f][e] != 0) && ((m_rng_low[f][e] !== r_rng_low[f][e]) ||
                  (m_rng_high[f][e] !== r_rng_high[f][e]) || (m_rng_class[f][e] !== r_rng_class[f][e])))
           fail($sformatf("%s: range %0d/%0d contents", where, f, e));
@@ -1094,20 +1116,24 @@ module tb_update;
     for (int s = 0; s < NUM_STAGES; s++) begin
       for (int g = 0; g < `DFC_GROUPS; g++) begin
         for (int c = 0; c < 2; c++) begin
-          if (m_prof[s][g][c] !== r_prof[s][g][c]) fail($sformatf("%s: profile %0d/%0d copy %0d", where, s, g, c));
-          if (m_def[s][g][c] !== r_def[s][g][c]) fail($sformatf("%s: default %0d/%0d copy %0d", where, s, g, c));
+          if (m_prof[s][g][c] !== r_prof[s][g][c])
+            fail($sformatf("%s: profile %0d/%0d copy %0d", where, s, g, c));
+          if (m_def[s][g][c] !== r_def[s][g][c])
+            fail($sformatf("%s: default %0d/%0d copy %0d", where, s, g, c));
         end
       end
       for (int g = 0; g < SEGMENTS; g++) begin
         for (int c = 0; c < 2; c++) begin
-          if (m_segmap[s][c][g] !== r_segmap[s][c][g]) fail($sformatf("%s: segment map %0d/%0d", where, s, g));
+          if (m_segmap[s][c][g] !== r_segmap[s][c][g])
+            fail($sformatf("%s: segment map %0d/%0d", where, s, g));
         end
       end
       for (int r = 0; r < RULES; r++) begin
         int g = r / 64;
         logic [1:0] vis = {m_wc_vis[s][g][1][r%64], m_wc_vis[s][g][0][r%64]};
         if (vis !== r_wc_vis[s][r]) begin
-          fail($sformatf("%s: rule %0d/%0d visibility %b, expected %b", where, s, r, vis, r_wc_vis[s][r]));
+          fail($sformatf(
+               "%s: rule %0d/%0d visibility %b, expected %b", where, s, r, vis, r_wc_vis[s][r]));
         end else if (vis != 2'b00) begin
           if (m_act[s][r] !== r_act[s][r]) fail($sformatf("%s: rule %0d/%0d action", where, s, r));
           for (int k = 0; k < STRIDES; k++) begin
@@ -1121,14 +1147,17 @@ module tb_update;
         end
       end
       for (int e = 0; e < STASH; e++) begin
-        if (m_stash_vis[s][e] !== r_stash_vis[s][e]) fail($sformatf("%s: stash %0d/%0d visibility", where, s, e));
+        if (m_stash_vis[s][e] !== r_stash_vis[s][e])
+          fail($sformatf("%s: stash %0d/%0d visibility", where, s, e));
         else if ((r_stash_vis[s][e] != 0) && (m_stash[s][e] !== r_stash[s][e]))
           fail($sformatf("%s: stash %0d/%0d entry", where, s, e));
       end
     end
     foreach (r_ex_vis[p]) begin
-      if (model_place_vis(p) !== r_ex_vis[p]) fail($sformatf("%s: exact place %0d visibility", where, p));
-      else if ((r_ex_vis[p] != 0) && (m_ex[p] !== r_ex[p])) fail($sformatf("%s: exact place %0d entry", where, p));
+      if (model_place_vis(p) !== r_ex_vis[p])
+        fail($sformatf("%s: exact place %0d visibility", where, p));
+      else if ((r_ex_vis[p] != 0) && (m_ex[p] !== r_ex[p]))
+        fail($sformatf("%s: exact place %0d entry", where, p));
     end
     foreach (m_ex_vis[p]) begin
       if ((m_ex_vis[p] != 2'b00) && (ref_place_vis(p) == 2'b00)) begin
@@ -1141,12 +1170,20 @@ module tb_update;
 
   task automatic compare_events(string where);
     checks++;
-    if (events_done != expected_done) fail($sformatf("%s: %0d done events, expected %0d", where, events_done, expected_done));
+    if (events_done != expected_done)
+      fail($sformatf("%s: %0d done events, expected %0d", where, events_done, expected_done));
     for (int i = 0; i < 7; i++) begin
-      if (events_err[i] != expected_err[i]) fail($sformatf("%s: status %0d events %0d, expected %0d", where, i + 1, events_err[i], expected_err[i]));
+      if (events_err[i] != expected_err[i])
+        fail($sformatf(
+             "%s: status %0d events %0d, expected %0d", where, i + 1, events_err[i], expected_err[i]
+             ));
     end
-    if (events_commit != expected_commits) fail($sformatf("%s: commit events %0d, expected %0d", where, events_commit, expected_commits));
-    if (events_refused != expected_refused) fail($sformatf("%s: refused events %0d, expected %0d", where, events_refused, expected_refused));
+    if (events_commit != expected_commits)
+      fail($sformatf("%s: commit events %0d, expected %0d", where, events_commit, expected_commits
+           ));
+    if (events_refused != expected_refused)
+      fail($sformatf("%s: refused events %0d, expected %0d", where, events_refused, expected_refused
+           ));
   endtask
 
   // Command builders
@@ -1154,7 +1191,8 @@ module tb_update;
   function automatic action_t random_action(int stage);
     action_t a = {$urandom(), $urandom(), $urandom()};
     a[`DFC_ACT_JUMP_V] = (stage + 1 < NUM_STAGES) ? $urandom_range(1) : 1'b0;
-    a[`DFC_ACT_JUMP_STAGE+:2] = 2'($urandom_range(NUM_STAGES - 1, (stage + 1 < NUM_STAGES) ? stage + 1 : 0));
+    a[`DFC_ACT_JUMP_STAGE+:2] =
+        2'($urandom_range(NUM_STAGES - 1, (stage + 1 < NUM_STAGES) ? stage + 1 : 0));
     a[`DFC_ACT_CNT+12+:2] = 2'(stage);
     if (a[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) a[`DFC_ACT_QUEUE+6+:6] = 6'd0;
     return a;
@@ -1249,7 +1287,8 @@ module tb_update;
     beats = {b0};
   endfunction
 
-  function automatic void cmd_segswap(ref beat_t beats[$], input int stage, input int a, input int b);
+  function automatic void cmd_segswap(ref beat_t beats[$], input int stage, input int a,
+                                      input int b);
     beat_t b0 = header(`DFC_OP_WC_SEGSWAP, 1, stage);
     b0[68:64] = 5'(a);
     b0[76:72] = 5'(b);
@@ -1273,9 +1312,19 @@ module tb_update;
   endfunction
 
   function automatic key_t key_for(int bucket0, int bucket1);
-    key_t key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                 $urandom(), $urandom(), $urandom(), $urandom()};
-    key[9:0] = 10'(bucket0);
+    key_t key = {
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    };
+    key[9:0]   = 10'(bucket0);
     key[19:10] = 10'(bucket1);
     return key;
   endfunction
@@ -1300,7 +1349,7 @@ module tb_update;
     expected_commits = 0;
     expected_refused = 0;
     for (int i = 0; i < 7; i++) begin
-      events_err[i] = 0;
+      events_err[i]   = 0;
       expected_err[i] = 0;
     end
     if (nop_first) begin
@@ -1345,6 +1394,29 @@ module tb_update;
     beats = {b0, beat_t'(0)};
     expect_status(beats, `DFC_ST_BAD_OPCODE, "RSS_TABLE with a wrong count");
     drain();
+  endtask
+
+  task automatic test_backpressure();
+    beat_t beats[$];
+    int seen;
+    $display("[%0d] test: completion back-pressure", cycle);
+    stall_percent = 100;
+    for (int i = 0; i < 12; i++) begin
+      cmd_default(beats, 0, i, random_action(0));
+      expect_status(beats, `DFC_ST_OK, "default under back-pressure");
+    end
+    repeat (600) @(posedge clk);
+    seen = completions;
+    checks++;
+    if (drive_data_q.size() == 0) fail("command ring not stalled by completion back-pressure");
+    if (s_cmd_tready) fail("s_cmd ready while completions are held");
+    $display("[%0d] %0d of 12 commands held in the ring", cycle, drive_data_q.size());
+    stall_percent = 20;
+    drain();
+    checks++;
+    if (completions - seen != 12)
+      fail($sformatf("%0d completions after release, expected 12", completions - seen));
+    compare_tables("completion back-pressure");
   endtask
 
   task automatic test_beats();
@@ -1442,7 +1514,8 @@ module tb_update;
     action[`DFC_ACT_CNT_V] = 1'b1;
     action[`DFC_ACT_CNT+12+:2] = 2'd1;
     cmd_default(beats, 0, 2, action);
-    expect_status(beats, DIRECTION == 0 ? `DFC_ST_BAD_ARG : `DFC_ST_OK, "counter bank 1 from stage 0");
+    expect_status(beats, DIRECTION == 0 ? `DFC_ST_BAD_ARG : `DFC_ST_OK,
+                  "counter bank 1 from stage 0");
     action[`DFC_ACT_CNT+12+:2] = 2'd0;
     cmd_default(beats, 0, 2, action);
     expect_status(beats, `DFC_ST_OK, "counter bank of the stage");
@@ -1454,7 +1527,7 @@ module tb_update;
     action[`DFC_ACT_QUEUE+:12] = 12'd63;
     cmd_default(beats, 0, 3, action);
     expect_status(beats, `DFC_ST_OK, "RSS context 63");
-    action[`DFC_ACT_FATE+:2] = `DFC_FATE_QUEUE;
+    action[`DFC_ACT_FATE+:2]   = `DFC_FATE_QUEUE;
     action[`DFC_ACT_QUEUE+:12] = 12'd4000;
     cmd_default(beats, 0, 4, action);
     expect_status(beats, `DFC_ST_OK, "queue 4000");
@@ -1466,8 +1539,8 @@ module tb_update;
     beat_t beats[$];
     $display("[%0d] test: prefix and range tables", cycle);
     for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
-      cmd_lpm_write(beats, t, t, lpm_field_width(t), (1 << lpm_class_width(t)) - 1,
-                    {$urandom(), $urandom(), $urandom(), $urandom()});
+      cmd_lpm_write(beats, t, t, lpm_field_width(t), (1 << lpm_class_width(t)) - 1, {
+                    $urandom(), $urandom(), $urandom(), $urandom()});
       expect_status(beats, `DFC_ST_OK, "LPM write at the limits");
       cmd_lpm_write(beats, t, t + 1, lpm_field_width(t) + 1, 1, 0);
       expect_status(beats, `DFC_ST_BAD_ARG, "LPM prefix too long");
@@ -1555,7 +1628,7 @@ module tb_update;
     cmd_burst(beats, 0, 1, 0, 65);
     expect_status(beats, `DFC_ST_BAD_ARG, "65 rules");
     cmd_burst(beats, 0, 1, 0, 4);
-    beats[6][`DFC_ACT_FATE+:2] = `DFC_FATE_RSS;
+    beats[6][`DFC_ACT_FATE+:2]   = `DFC_FATE_RSS;
     beats[6][`DFC_ACT_QUEUE+:12] = 12'd100;
     expect_status(beats, `DFC_ST_BAD_ARG, "bad action in rule 2");
     cmd_burst(beats, 0, 1, 0, 4);
@@ -1679,8 +1752,11 @@ module tb_update;
     drain();
     checks++;
     if (row_writes_in_commit - rows_before != ROWS) begin
-      fail($sformatf("%0d rows written during the commit wait, expected %0d",
-                     row_writes_in_commit - rows_before, ROWS));
+      fail($sformatf(
+           "%0d rows written during the commit wait, expected %0d",
+           row_writes_in_commit - rows_before,
+           ROWS
+           ));
     end
     compare_tables("burst during a commit wait");
 
@@ -1719,8 +1795,9 @@ module tb_update;
     int first;
     int last;
     real rate;
-    $display("[%0d] test: burst rate%s", cycle, with_commits ? " with a commit after every burst" : "");
-    gap_percent = 0;
+    $display("[%0d] test: burst rate%s", cycle,
+             with_commits ? " with a commit after every burst" : "");
+    gap_percent   = 0;
     stall_percent = 0;
     completion_cycles.delete();
     for (int i = 0; i < bursts; i++) begin
@@ -1739,13 +1816,13 @@ module tb_update;
     end
     drain(400000);
     first = completion_cycles[marks[1]];
-    last = completion_cycles[marks[bursts-1]];
-    rate = 64.0 * (bursts - 2) / real'(last - first) * CLOCK_MHZ;
+    last  = completion_cycles[marks[bursts-1]];
+    rate  = 64.0 * (bursts - 2) / real'(last - first) * CLOCK_MHZ;
     $display("[%0d] measured %0.1f M rules/s over %0d bursts (%0d cycles), target %0.1f", cycle,
              rate, bursts - 2, last - first, target);
     checks++;
     if (rate < target) fail($sformatf("burst rate %0.1f M rules/s below %0.1f", rate, target));
-    gap_percent = 10;
+    gap_percent   = 10;
     stall_percent = 20;
   endtask
 
@@ -1755,23 +1832,26 @@ module tb_update;
     key_t pool[$];
     $display("[%0d] test: %0d random commands with gaps and back-pressure", cycle, commands);
     for (int i = 0; i < 24; i++) pool.push_back(key_for($urandom_range(3), $urandom_range(3)));
-    gap_percent = 25;
+    gap_percent   = 25;
     stall_percent = 40;
     for (int i = 0; i < commands; i++) begin
       int stage = $urandom_range(NUM_STAGES - 1);
-      case ($urandom_range(14))
+      case ($urandom_range(
+          14
+      ))
         0: cmd_nop(beats);
         1: cmd_profile(beats, stage, $urandom_range(15), random_profile());
         2: cmd_default(beats, stage, $urandom_range(15), random_action(stage));
         3: begin
           int t = $urandom_range(11);
           cmd_lpm_write(beats, t, $urandom_range(3), $urandom_range(lpm_field_width(t)),
-                        $urandom_range((1 << lpm_class_width(t)) - 1, 1),
-                        {$urandom(), $urandom(), $urandom(), $urandom()});
+                        $urandom_range((1 << lpm_class_width(t)) - 1, 1), {
+                        $urandom(), $urandom(), $urandom(), $urandom()});
         end
         4: cmd_lpm_delete(beats, $urandom_range(11), $urandom_range(3));
-        5: cmd_rng_write(beats, $urandom_range(1), $urandom_range(3), $urandom_range(31, 1),
-                         $urandom_range(100), $urandom_range(200, 100));
+        5:
+        cmd_rng_write(beats, $urandom_range(1), $urandom_range(3), $urandom_range(31, 1),
+                      $urandom_range(100), $urandom_range(200, 100));
         6: cmd_rng_delete(beats, $urandom_range(1), $urandom_range(3));
         7, 8: begin
           int offset = $urandom_range(63);
@@ -1779,9 +1859,10 @@ module tb_update;
         end
         9: cmd_wc_delete(beats, stage, $urandom_range(3), 64'(1) << $urandom_range(63));
         10: cmd_segswap(beats, stage, $urandom_range(SEGMENTS - 1), $urandom_range(SEGMENTS - 1));
-        11: cmd_exact(beats, `DFC_OP_EX_INSERT, stage, pool[$urandom_range(pool.size() - 1)],
-                      random_action(stage));
-        12: cmd_exact(beats, `DFC_OP_EX_DELETE, stage, pool[$urandom_range(pool.size() - 1)], '0);
+        11:
+        cmd_exact(beats, `DFC_OP_EX_INSERT, stage, pool[$urandom_range(pool.size()-1)],
+                  random_action(stage));
+        12: cmd_exact(beats, `DFC_OP_EX_DELETE, stage, pool[$urandom_range(pool.size()-1)], '0);
         13: cmd_commit(beats, time_ns + $urandom_range(600));
         default: begin
           cmd_burst(beats, stage, $urandom_range(3), $urandom_range(63), $urandom_range(3, 1));
@@ -1806,7 +1887,7 @@ module tb_update;
     $display("[%0d] test: reset in mid-command and in mid-burst", cycle);
 
     // Reset while a burst is still arriving
-    gap_percent = 0;
+    gap_percent   = 0;
     stall_percent = 0;
     cmd_burst(beats, 0, 2, 0, 64);
     foreach (beats[i]) begin
@@ -1839,15 +1920,15 @@ module tb_update;
     apply_reset(3, 1);
     drain();
     compare_tables("after resets");
-    gap_percent = 10;
+    gap_percent   = 10;
     stall_percent = 20;
   endtask
 
   // Main sequence
 
   initial begin
-    $display("tb_update: %s instance, %0d stages, L = %0d", DIRECTION == 0 ? "receive" : "transmit",
-             NUM_STAGES, LATENCY);
+    $display("tb_update: %s instance, %0d stages, L = %0d",
+             DIRECTION == 0 ? "receive" : "transmit", NUM_STAGES, LATENCY);
     upd_ready = 1'b0;
     s_cmd_tvalid = 1'b0;
     s_cmd_tdata = '0;
@@ -1858,10 +1939,11 @@ module tb_update;
     bus_ops = 0;
     switch_cycle = 0;
     apply_reset(4);
-    gap_percent = 10;
+    gap_percent   = 10;
     stall_percent = 20;
 
     test_opcodes();
+    test_backpressure();
     test_beats();
     test_profile_default();
     test_compress();
@@ -1877,8 +1959,8 @@ module tb_update;
     test_random(400);
     test_reset_mid_command();
 
-    $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors", cycle,
-             checks, completions, bus_ops, view_copies, errors);
+    $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors",
+             cycle, checks, completions, bus_ops, view_copies, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -1886,7 +1968,7 @@ module tb_update;
 
   // Watchdog
   initial begin
-    #(WATCHDOG_CYCLES * 3.125);
+    #(WATCHDOG_CYCLES * 2);
     $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
     $display("TEST FAILED");
     $finish;
