@@ -23,7 +23,9 @@ module dfc_update_checker (
     input logic [                1:0] upd_vis_we,
     input logic [                1:0] upd_vis_val,
     input logic [`DFC_UPD_MASK_W-1:0] upd_mask,
-    input logic [`DFC_UPD_DATA_W-1:0] upd_data
+    input logic [`DFC_UPD_DATA_W-1:0] upd_data,
+    input logic                       cpl_push,
+    input logic                       cpl_full
 );
 
   // Quiet ports in reset
@@ -144,6 +146,11 @@ module dfc_update_checker (
   assert property (@(posedge clk) disable iff (rst) commit_window |-> !commit_valid)
   else $error("second commit armed before the view copy");
 
+  // Completion FIFO never overflows
+  a_cpl_fifo_room :
+  assert property (@(posedge clk) disable iff (rst) cpl_push |-> !cpl_full)
+  else $error("completion pushed into a full FIFO");
+
 endmodule
 
 bind dfc_update dfc_update_checker u_update_checker (
@@ -167,5 +174,7 @@ bind dfc_update dfc_update_checker u_update_checker (
     .upd_vis_we  (upd_vis_we),
     .upd_vis_val (upd_vis_val),
     .upd_mask    (upd_mask),
-    .upd_data    (upd_data)
+    .upd_data    (upd_data),
+    .cpl_push    (u_cpl_fifo.push),
+    .cpl_full    (u_cpl_fifo.full)
 );
