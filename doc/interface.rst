@@ -99,8 +99,10 @@ after reset has sequence number 0, so the datapath can see gaps.
 The length of a frame is the captured byte count when the frame ends inside
 the 128-byte window. Otherwise it is the outer IPv4 total length, or the outer
 IPv6 payload length plus 40, plus the L2 header length (14 bytes plus 4 per
-VLAN tag). A longer frame without an outer IP header is given 128 bytes and
-the result flag ``len_est``.
+VLAN tag), saturated at 16,383. The IP length field is used when the
+EtherType and the version nibble agree and the field lies in the window. A
+longer frame without such a header is given 128 bytes and the result flag
+``len_est``.
 
 A frame whose error flag is set gets a result with fate drop and the flag
 ``frame_err``. It is looked up in no stage and updates no counter or meter.

@@ -50,8 +50,8 @@ captured byte count. The parser fills the length and ``len_est``.
 ``hv`` is the 160-byte header vector (``DFC_HV_W`` bits, byte *i* at
 ``hv[8*i +: 8]``, fields in network byte order). It has an outer layer block
 at byte 0 and an inner layer block at byte 72, each laid out by the
-``DFC_L_*`` offsets, followed by the tunnel type, tunnel ID, parse flags and
-frame length. An IPv4 address fills the last four bytes of its 16-byte field.
+``DFC_L_*`` offsets, followed by the tunnel type (one byte at 144, with bytes 145 to 147 zero),
+the tunnel ID, the parse flags and the frame length. An IPv4 address fills the last four bytes of its 16-byte field.
 Fields of a header that is absent, or that the parse error rule clears, are 0.
 Without a tunnel, the outer block holds the only headers and the inner block
 is 0.
