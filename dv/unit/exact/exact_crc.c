@@ -67,24 +67,28 @@ unsigned int exact_ref_crc32c(const uint32_t *key)
     return crc32c_bitwise(bytes, KEY_BYTES);
 }
 
-/* Draw keys from a seeded generator until one lands in the two buckets
-   asked for. The upper words are kept from the caller, which holds the
-   group ID there. */
+static uint64_t mix64(uint64_t x)
+{
+    x += 0x9E3779B97F4A7C15ull;
+    x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+    x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+    return x ^ (x >> 31);
+}
+
+/* Draw keys until one lands in the two buckets asked for. Each candidate is
+   a hash of the seed and a counter, so that two seeds never walk the same
+   sequence. The upper words are kept from the caller. */
 int exact_find_key(uint32_t *key, unsigned int seed, int bucket0, int bucket1, int buckets,
                    int free_words)
 {
-    uint32_t state = seed ? seed : 1u;
     unsigned char bytes[KEY_BYTES];
     uint32_t mask = (uint32_t)buckets - 1u;
     zlib_crc32_fn crc32_fn = zlib_crc32();
 
-    for (long tries = 0; tries < 200000000L; tries++) {
-        for (int w = 0; w < free_words; w++) {
-            state ^= state << 13;
-            state ^= state >> 17;
-            state ^= state << 5;
-            key[w] = state;
-        }
+    for (uint64_t tries = 0; tries < 200000000ull; tries++) {
+        uint64_t base = mix64(((uint64_t)seed << 32) ^ tries);
+        for (int w = 0; w < free_words; w++)
+            key[w] = (uint32_t)mix64(base + (uint64_t)w);
         key_bytes(key, bytes);
         if ((crc32_fn(0L, bytes, KEY_BYTES) & mask) != (uint32_t)bucket0)
             continue;

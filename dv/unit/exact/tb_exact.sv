@@ -609,13 +609,15 @@ module tb_exact_env #(
     response(rsp);
   endtask
 
-  // Insert as the engine does: lowest free way of table 0, then table 1, then the stash
+  // Insert as the engine does: lowest free way of table 0, then table 1, then the stash.
+  // The place is -1 for a full stash and -2 for a key that is already there.
   task automatic insert(input key_t k, input action_t a, output int where);
     rsp_t rsp;
     int bucket0;
     int bucket1;
     int way;
     bit [1:0] shadow = 2'b01 << !active_epoch;
+    bit exists;
     bit focus_before = focus_valid;
     if (!focus_before) begin
       focus_key   = k;
@@ -624,8 +626,22 @@ module tb_exact_env #(
     search(k, rsp);
     bucket0 = rsp[`DFC_EXR_BKT0+:16];
     bucket1 = rsp[`DFC_EXR_BKT1+:16];
+
+    // Refuse a key already visible in the shadow view
+    exists  = 1'b0;
+    for (int i = 0; i < 2 * WAYS; i++) begin
+      if (rsp[`DFC_EXR_HIT+i] === 1'b1 && rsp[`DFC_EXR_HIT_VIS+2*i+!active_epoch]) exists = 1'b1;
+    end
+    for (int i = 0; i < STASH; i++) begin
+      if (rsp[`DFC_EXR_STASH_HIT+i] === 1'b1 && rsp[`DFC_EXR_STASH_VIS+2*i+!active_epoch]) begin
+        exists = 1'b1;
+      end
+    end
+
     way = lowest(rsp[`DFC_EXR_FREE+:WAYS], WAYS);
-    if (way >= 0) begin
+    if (exists) begin
+      where = -2;
+    end else if (way >= 0) begin
       write_way(0, way, bucket0, make_entry(k, a, bucket1), shadow, shadow);
       where = 0;
     end else begin
@@ -705,8 +721,8 @@ module tb_exact_env #(
     int where;
     for (int n = 0; n < count; n++) begin
       insert(random_key(), random_action(), where);
-      if (where < 0) refused++;
-      else placed[where]++;
+      if (where == -1) refused++;
+      else if (where >= 0) placed[where]++;
       case ($urandom_range(
           19
       ))
@@ -814,9 +830,10 @@ module tb_exact_env #(
       if (bucket_of(k, 0) != bucket0 || bucket_of(k, 1) != bucket1) fail("key finder disagrees");
       insert(k, random_action(), where);
       if (where == 2) stashed++;
-      if (where < 0) break;
+      if (where == -2) fail("key finder gave a key twice");
+      if (where == -1) break;
     end
-    if (where >= 0) begin
+    if (where != -1) begin
       fail("stash never filled");
       return;
     end
@@ -829,7 +846,7 @@ module tb_exact_env #(
     victim = $urandom_range(STASH - 1);
     delete_stash(victim);
     insert(refused_key, random_action(), where);
-    if (where >= 0) fail("insert taken before the delete was committed");
+    if (where != -1) fail("insert taken before the delete was committed");
     commit();
     insert(refused_key, random_action(), where);
     if (where != 2) fail($sformatf("retry after commit placed at %0d, expected the stash", where));
