@@ -78,7 +78,7 @@ module dfc_keybuild #(
   integer                     j;
   integer                     k;
 
-  // Write profiles at the marker, ahead of any copy in the same cycle
+  // Write profiles at the marker, over any copy in the same cycle
   assign upd_ready = upd_valid && (upd_target == `DFC_TGT_KEYBUILD) &&
       (upd_stage == STAGE[1:0]) && upd;
   assign write_profile = upd_ready && (upd_op == `DFC_UOP_PROF_WRITE);
@@ -147,7 +147,8 @@ module dfc_keybuild #(
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_L3INFO)+:8];
   assign sfv[8*`DFC_SFV_PFLAGS+:16] = hv_reg[8*`DFC_HV_PFLAGS+:16];
   assign sfv[8*`DFC_SFV_TUN_TYPE+:8] = hv_reg[8*`DFC_HV_TUN_TYPE+:8];
-  assign sfv[8*`DFC_SFV_O_DPORT+:8*PORT_BYTES] = hv_reg[8*(`DFC_HV_OUTER+`DFC_L_DPORT)+:8*PORT_BYTES];
+  assign sfv[8*`DFC_SFV_O_DPORT+:8*PORT_BYTES] =
+      hv_reg[8*(`DFC_HV_OUTER+`DFC_L_DPORT)+:8*PORT_BYTES];
   assign sfv[8*`DFC_SFV_O_L4TYPE+:8] = hv_reg[8*(`DFC_HV_OUTER+`DFC_L_L4TYPE)+:8];
   assign sfv[8*`DFC_SFV_O_L3INFO+:8] = hv_reg[8*(`DFC_HV_OUTER+`DFC_L_L3INFO)+:8];
 

@@ -92,7 +92,8 @@ module dfc_stage #(
   wire    [2*`DFC_WC_SEG_RULES-1:0] wc_vq_vis;
 
   // Look up when the header is active and aimed at this stage
-  assign lookup = in_valid && in_ls[`DFC_LS_ACTIVE] && (in_ls[`DFC_LS_STAGE+:STAGE_W] == STAGE[STAGE_W-1:0]);
+  assign lookup = in_valid && in_ls[`DFC_LS_ACTIVE] &&
+      (in_ls[`DFC_LS_STAGE+:STAGE_W] == STAGE[STAGE_W-1:0]);
 
   dfc_keybuild #(
       .STAGE(STAGE)
