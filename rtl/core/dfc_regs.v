@@ -13,7 +13,7 @@ module dfc_regs #(
     input  wire                        rst,
     input  wire                        s_axil_awvalid,
     output wire                        s_axil_awready,
-    // Byte offset bits are ignored: every register is a whole word
+    // Every register is a whole word, so the byte offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    `DFC_AXIL_AW-1:0] s_axil_awaddr,
     /* verilator lint_on UNUSEDSIGNAL */
