@@ -23,12 +23,13 @@ elab:
 	$(SYNTH) lint --top $(TOP) $(ELAB_FLAGS) -f $(TOP_F)
 	@echo "elab: $(TOP) passed"
 
-# Synthesize the whole design at the slow corner
+# Synthesize TOP at the slow corner and report its worst paths
+SYNTH_DIR ?= $(BUILD)/synth
+
 synth:
 	@test -f $(TOP_F) || { echo "synth: $(TOP_F) is missing"; exit 1; }
 	@test -f $(SDC) || { echo "synth: $(SDC) is missing"; exit 1; }
-	@mkdir -p $(BUILD)/synth
-	tools/synth.sh $(TOP) $(TOP_F) $(SDC) $(BUILD)/synth $(JOBS)
+	tools/synth.sh $(TOP) $(TOP_F) $(SDC) $(SYNTH_DIR) $(JOBS)
 
 # Print the tool versions
 tool-versions:
