@@ -17,7 +17,7 @@ module tb_compress;
   typedef logic [`DFC_META_W-1:0] meta_t;
   typedef logic [`DFC_CLS_W-1:0] cls_t;
 
-  // Table geometry, as the interface specification lists it
+  // Table geometry
   function automatic int field_width(int t);
     case (t)
       `DFC_CLS_O_ETYPE, `DFC_CLS_I_ETYPE: return 16;
