@@ -254,6 +254,10 @@ R0     innermost source port       16      5
 R1     innermost destination port  16      5
 =====  ==========================  ======  =====  ===========================
 
+The innermost header is the inner one when a tunnel was recognised, and the
+outer one otherwise. The wildcard key's innermost L4 fields follow the same
+rule.
+
 An entry matches when it is visible in the header's epoch and the top
 *prefix length* bits of the field equal those of its value. The longest match
 wins, then the lowest entry. A range entry matches when it is visible and

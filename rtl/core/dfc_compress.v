@@ -104,7 +104,6 @@ module dfc_compress (
   // Header fields, byte-reversed so that a field reads MSB first
   wire    [           `DFC_HV_W-1:0] hv_net;
   wire    [                    15:0] parse_flags;
-  wire                               inner_l3;
   wire                               tunnel;
   wire    [                     7:0] inner_l3info;
   wire    [                     7:0] outer_l3info;
@@ -160,7 +159,6 @@ module dfc_compress (
 
   // Pick the innermost layer
   assign parse_flags = hv_net[8*(HV_BYTES-`DFC_HV_PFLAGS-2)+:16];
-  assign inner_l3 = parse_flags[`DFC_PF_INNER_L3];
   assign tunnel = parse_flags[`DFC_PF_TUNNEL];
   assign epoch = in_meta[`DFC_META_EPOCH];
 
@@ -173,12 +171,12 @@ module dfc_compress (
   assign inner_src = hv_net[8*(HV_BYTES-`DFC_HV_INNER-`DFC_L_SRC-ADDR_BYTES)+:IPV6_W];
   assign inner_dst = hv_net[8*(HV_BYTES-`DFC_HV_INNER-`DFC_L_DST-ADDR_BYTES)+:IPV6_W];
 
-  assign l3info = inner_l3 ? inner_l3info : outer_l3info;
-  assign src = inner_l3 ? inner_src : outer_src;
-  assign dst = inner_l3 ? inner_dst : outer_dst;
-  assign sport = inner_l3 ? hv_net[8*(HV_BYTES-`DFC_HV_INNER-`DFC_L_SPORT-2)+:PORT_W] :
+  assign l3info = tunnel ? inner_l3info : outer_l3info;
+  assign src = tunnel ? inner_src : outer_src;
+  assign dst = tunnel ? inner_dst : outer_dst;
+  assign sport = tunnel ? hv_net[8*(HV_BYTES-`DFC_HV_INNER-`DFC_L_SPORT-2)+:PORT_W] :
       hv_net[8*(HV_BYTES-`DFC_HV_OUTER-`DFC_L_SPORT-2)+:PORT_W];
-  assign dport = inner_l3 ? hv_net[8*(HV_BYTES-`DFC_HV_INNER-`DFC_L_DPORT-2)+:PORT_W] :
+  assign dport = tunnel ? hv_net[8*(HV_BYTES-`DFC_HV_INNER-`DFC_L_DPORT-2)+:PORT_W] :
       hv_net[8*(HV_BYTES-`DFC_HV_OUTER-`DFC_L_DPORT-2)+:PORT_W];
 
   // Table fields, zero-extended to the widest

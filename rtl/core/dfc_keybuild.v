@@ -62,7 +62,7 @@ module dfc_keybuild #(
   // Second cycle
   wire    [   `DFC_KSP_W-1:0] key_space;
   wire    [        SFV_W-1:0] sfv;
-  wire                        inner_l3;
+  wire                        tunnel;
   reg     [`DFC_EX_KEY_W-1:0] ex_key_next;
   reg     [`DFC_WC_KEY_W-1:0] wc_key_next;
   reg     [        SEL_W-1:0] byte_select;
@@ -126,24 +126,24 @@ module dfc_keybuild #(
 
   // Short field vector, multi-byte fields most significant byte first
   assign key_space = {cls_reg, hv_reg};
-  assign inner_l3 = hv_reg[8*(`DFC_HV_PFLAGS+1-`DFC_PF_INNER_L3/8)+`DFC_PF_INNER_L3%8];
+  assign tunnel = hv_reg[8*(`DFC_HV_PFLAGS+1-`DFC_PF_TUNNEL/8)+`DFC_PF_TUNNEL%8];
 
   assign sfv[8*`DFC_SFV_CLS+:`DFC_CLS_W] = cls_reg;
-  assign sfv[8*`DFC_SFV_SPORT+:8*PORT_BYTES] = inner_l3 ?
+  assign sfv[8*`DFC_SFV_SPORT+:8*PORT_BYTES] = tunnel ?
       hv_reg[8*(`DFC_HV_INNER+`DFC_L_SPORT)+:8*PORT_BYTES] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_SPORT)+:8*PORT_BYTES];
-  assign sfv[8*`DFC_SFV_DPORT+:8*PORT_BYTES] = inner_l3 ?
+  assign sfv[8*`DFC_SFV_DPORT+:8*PORT_BYTES] = tunnel ?
       hv_reg[8*(`DFC_HV_INNER+`DFC_L_DPORT)+:8*PORT_BYTES] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_DPORT)+:8*PORT_BYTES];
-  assign sfv[8*`DFC_SFV_TCPFLAGS+:8] = inner_l3 ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_TCPFLAGS)+:8] :
+  assign sfv[8*`DFC_SFV_TCPFLAGS+:8] = tunnel ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_TCPFLAGS)+:8] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_TCPFLAGS)+:8];
-  assign sfv[8*`DFC_SFV_ICMPTYPE+:8] = inner_l3 ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_ICMPTYPE)+:8] :
+  assign sfv[8*`DFC_SFV_ICMPTYPE+:8] = tunnel ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_ICMPTYPE)+:8] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_ICMPTYPE)+:8];
-  assign sfv[8*`DFC_SFV_ICMPCODE+:8] = inner_l3 ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_ICMPCODE)+:8] :
+  assign sfv[8*`DFC_SFV_ICMPCODE+:8] = tunnel ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_ICMPCODE)+:8] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_ICMPCODE)+:8];
-  assign sfv[8*`DFC_SFV_L4TYPE+:8] = inner_l3 ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_L4TYPE)+:8] :
+  assign sfv[8*`DFC_SFV_L4TYPE+:8] = tunnel ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_L4TYPE)+:8] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_L4TYPE)+:8];
-  assign sfv[8*`DFC_SFV_L3INFO+:8] = inner_l3 ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_L3INFO)+:8] :
+  assign sfv[8*`DFC_SFV_L3INFO+:8] = tunnel ? hv_reg[8*(`DFC_HV_INNER+`DFC_L_L3INFO)+:8] :
       hv_reg[8*(`DFC_HV_OUTER+`DFC_L_L3INFO)+:8];
   assign sfv[8*`DFC_SFV_PFLAGS+:16] = hv_reg[8*`DFC_HV_PFLAGS+:16];
   assign sfv[8*`DFC_SFV_TUN_TYPE+:8] = hv_reg[8*`DFC_HV_TUN_TYPE+:8];

@@ -182,7 +182,7 @@ module tb_compress;
   // Field of table t, and whether its condition holds
   function automatic logic [127:0] lpm_field(hv_t hv, int t, output bit present);
     logic [15:0] flags = 16'(get_bytes(hv, `DFC_HV_PFLAGS, 2));
-    int          inner = flags[`DFC_PF_INNER_L3] ? `DFC_HV_INNER : `DFC_HV_OUTER;
+    int          inner = flags[`DFC_PF_TUNNEL] ? `DFC_HV_INNER : `DFC_HV_OUTER;
     logic [ 7:0] l3info = hv[8*(inner+`DFC_L_L3INFO)+:8];
     present = 1'b1;
     case (t)
@@ -221,7 +221,7 @@ module tb_compress;
 
   function automatic logic [15:0] port_field(hv_t hv, int f);
     logic [15:0] flags = 16'(get_bytes(hv, `DFC_HV_PFLAGS, 2));
-    int          inner = flags[`DFC_PF_INNER_L3] ? `DFC_HV_INNER : `DFC_HV_OUTER;
+    int          inner = flags[`DFC_PF_TUNNEL] ? `DFC_HV_INNER : `DFC_HV_OUTER;
     return 16'(get_bytes(hv, inner + ((f == 0) ? `DFC_L_SPORT : `DFC_L_DPORT), 2));
   endfunction
 
@@ -303,7 +303,7 @@ module tb_compress;
     logic [7:0] l3info;
     for (int i = 0; i < `DFC_HV_W / 32; i++) hv[32*i+:32] = $urandom();
     hv = put_bytes(hv, `DFC_HV_PFLAGS, 2, 128'(flags));
-    inner = flags[`DFC_PF_INNER_L3] ? `DFC_HV_INNER : `DFC_HV_OUTER;
+    inner = flags[`DFC_PF_TUNNEL] ? `DFC_HV_INNER : `DFC_HV_OUTER;
     l3info = hv[8*(inner+`DFC_L_L3INFO)+:8];
 
     hv = put_bytes(hv, `DFC_HV_OUTER + `DFC_L_ETYPE, 2, near_lpm(`DFC_CLS_O_ETYPE));
