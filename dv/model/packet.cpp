@@ -57,7 +57,8 @@ class Builder {
       l4.dport = t.udp_port ? t.udp_port : default_tunnel_port(t.type);
     }
     if (ip.version == 0) return finish();
-    pkt_.outer_ip = true;
+    pkt_.outer_ip = !ip.wrong_version;
+    pkt_.outer_ip_version = ip.version;
     const bool has_l4 = add_ip(ip, l4, DEF_HV_OUTER, false);
     if (t.type != DEF_TUN_GRE) {
       if (!has_l4 || !add_l4(l4, DEF_HV_OUTER, false)) return finish();
@@ -424,16 +425,15 @@ Hv Packet::header_vector(int window, bool ended, bool frame_error, bool* parse_e
     }
     l.apply(hv);
   }
-  const uint16_t pf = hv_pflags(hv);
-  const bool outer_l3 = (pf >> DEF_PF_OUTER_L3) & 1u;
+  // Length from the outer IP length field when it lies in the window
+  const int field_end = l2_length + (outer_ip_version == 4 ? 4 : 6);
   bool est = false;
-  uint16_t length;
+  int length;
   if (ended) {
-    length = static_cast<uint16_t>(window);
-  } else if (outer_l3 && (hv[DEF_HV_OUTER + DEF_L_L3INFO] >> DEF_L3I_IPV4 & 1u)) {
-    length = static_cast<uint16_t>(hv_get(hv, DEF_HV_OUTER + DEF_L_IPLEN, 2) + l2_length);
-  } else if (outer_l3) {
-    length = static_cast<uint16_t>(hv_get(hv, DEF_HV_OUTER + DEF_L_IPLEN, 2) + 40 + l2_length);
+    length = window;
+  } else if (outer_ip && field_end <= window) {
+    length = outer_ip_length + l2_length + (outer_ip_version == 6 ? 40 : 0);
+    if (length > 16383) length = 16383;
   } else {
     length = 128;
     est = true;

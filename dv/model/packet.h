@@ -75,7 +75,8 @@ class Packet {
  public:
   std::vector<uint8_t> bytes;
   int l2_length = 14;
-  bool outer_ip = false;
+  bool outer_ip = false;        // outer IP header whose version agrees with its EtherType
+  int outer_ip_version = 0;
   uint16_t outer_ip_length = 0;
 
   // Header vector as the parser must fill it for the given capture

@@ -45,7 +45,7 @@ U128 shift_right(U128 v, int n) {
 }
 
 int innermost(const Hv& hv) {
-  return (hv_pflags(hv) >> DEF_PF_INNER_L3) & 1u ? DEF_HV_INNER : DEF_HV_OUTER;
+  return (hv_pflags(hv) >> DEF_PF_TUNNEL) & 1u ? DEF_HV_INNER : DEF_HV_OUTER;
 }
 
 }  // namespace

@@ -270,11 +270,31 @@ void Instance::send(const Frame& f, int port) {
   mac[port].push(f);
 }
 
-PortCfg Instance::config_at(uint64_t cycle, int port) const {
-  PortCfg cfg;
-  for (const ConfigRecord& r : configs)
-    if (r.from_cycle <= cycle) cfg = r.cfg[port];
-  return cfg;
+// A header sees every write done 32 cycles before its acceptance, and may see, field by
+// field, a write done while it is in flight
+std::vector<PortCfg> Instance::configs_seen(uint64_t cycle, int port) const {
+  PortCfg base;
+  std::vector<int> groups;
+  std::vector<int> queues;
+  for (const ConfigRecord& r : configs) {
+    if (r.from_cycle <= cycle) {
+      base = r.cfg[port];
+    } else if (r.from_cycle - DEF_SLOT_FRAME <= cycle + latency) {
+      groups.push_back(r.cfg[port].start_group);
+      queues.push_back(r.cfg[port].default_queue);
+    }
+  }
+  groups.insert(groups.begin(), base.start_group);
+  queues.insert(queues.begin(), base.default_queue);
+  std::vector<PortCfg> out;
+  for (int g : groups)
+    for (int q : queues) {
+      PortCfg c;
+      c.start_group = g;
+      c.default_queue = q;
+      out.push_back(c);
+    }
+  return out;
 }
 
 void Instance::expect_header(const Accepted& a) {
@@ -288,7 +308,28 @@ void Instance::expect_header(const Accepted& a) {
   const Hv hv = it->second.packet.header_vector(a.window, a.ended, a.frame_error, &parse_error,
                                                 &len_est);
 
-  // Rule set of the header's epoch
+  Expected e;
+  e.cycle = a.issue_cycle + latency;
+  e.header = a;
+  e.hv = hv;
+  e.parse_error = parse_error;
+  e.len_est = len_est;
+  e.start_cycle = a.start_cycle;
+  e.frame_id = a.frame_id;
+  e.consecutive = it->second.beat_gap == 0;
+  const std::vector<uint8_t>& bytes = it->second.packet.bytes;
+  e.head.assign(bytes.begin(), bytes.begin() + std::min<size_t>(bytes.size(), 128));
+  expected.push_back(e);
+  if (parse_error) {
+    ++parse_err_count[a.port];
+    irq_model |= 1u << (a.port ? DFC_IRQ_P1_PARSE_ERR : DFC_IRQ_P0_PARSE_ERR);
+  }
+  frames.erase(it);
+}
+
+// Every result the specification allows for a header, worked out when it is due
+std::vector<Result> Instance::options(const Expected& e) {
+  const Accepted& a = e.header;
   int version = -1;
   int alternative = -2;
   for (size_t i = 0; i < commits.size(); ++i) {
@@ -302,27 +343,17 @@ void Instance::expect_header(const Accepted& a) {
     break;
   }
   auto rules_of = [&](int v) { return v < 0 ? empty_rules : commits[v].rules; };
-  const PortCfg cfg = config_at(a.issue_cycle, a.port);
-  Expected e;
-  e.cycle = a.issue_cycle + latency;
-  e.start_cycle = a.start_cycle;
-  e.frame_id = a.frame_id;
-  const std::vector<uint8_t>& bytes = it->second.packet.bytes;
-  e.head.assign(bytes.begin(), bytes.begin() + std::min<size_t>(bytes.size(), 128));
-  e.result = classify(*rules_of(version), stages, hv, a.frame_error, a.port, cfg, a.seq,
-                      (version + 1) & 1, parse_error, len_est);
-  e.has_alternative = alternative >= 0;
-  if (e.has_alternative) {
-    e.alternative = classify(*rules_of(alternative), stages, hv, a.frame_error, a.port, cfg,
-                             a.seq, (alternative + 1) & 1, parse_error, len_est);
+  std::vector<int> versions(1, version);
+  if (alternative >= 0) {
+    versions.push_back(alternative);
     ++uncertain_epochs;
   }
-  expected.push_back(e);
-  if (parse_error) {
-    ++parse_err_count[a.port];
-    irq_model |= 1u << (a.port ? DFC_IRQ_P1_PARSE_ERR : DFC_IRQ_P0_PARSE_ERR);
-  }
-  frames.erase(it);
+  std::vector<Result> out;
+  for (int v : versions)
+    for (const PortCfg& cfg : configs_seen(a.issue_cycle, a.port))
+      out.push_back(classify(*rules_of(v), stages, e.hv, a.frame_error, a.port, cfg, a.seq,
+                             (v + 1) & 1, e.parse_error, e.len_est));
+  return out;
 }
 
 void Instance::step_models(uint64_t cycle, bool por, uint64_t time_ns, const TapBeat beats[2]) {
@@ -341,7 +372,7 @@ void Instance::check_result(uint64_t cycle) {
     char msg[200];
     std::snprintf(msg, sizeof msg, "%s: missing result due in cycle %llu: %s", name,
                   static_cast<unsigned long long>(expected.front().cycle),
-                  expected.front().result.str().c_str());
+                  options(expected.front())[0].str().c_str());
     bench.error(msg);
     expected.pop_front();
   }
@@ -355,15 +386,18 @@ void Instance::check_result(uint64_t cycle) {
   }
   const Expected e = expected.front();
   expected.pop_front();
-  const bool match = got_bits == e.result.bits() ||
-                     (e.has_alternative && got_bits == e.alternative.bits());
+  const std::vector<Result> allowed = options(e);
+  bool match = false;
+  for (const Result& r : allowed)
+    if (got_bits == r.bits()) match = true;
   if (!match) {
-    char msg[600];
-    std::snprintf(msg, sizeof msg, "%s: result mismatch in cycle %llu (frame %d)\n  expected %s\n  got      %s%s%s",
-                  name, static_cast<unsigned long long>(cycle), e.frame_id,
-                  e.result.str().c_str(), got.str().c_str(),
-                  e.has_alternative ? "\n  or       " : "",
-                  e.has_alternative ? e.alternative.str().c_str() : "");
+    std::string want;
+    for (size_t i = 0; i < allowed.size(); ++i)
+      want += std::string(i ? "\n  or       " : "") + allowed[i].str();
+    char msg[1200];
+    std::snprintf(msg, sizeof msg, "%s: result mismatch in cycle %llu (frame %d)\n  expected %s\n  got      %s",
+                  name, static_cast<unsigned long long>(cycle), e.frame_id, want.c_str(),
+                  got.str().c_str());
     bench.error(msg);
     if (bench.errors <= 4) {
       std::printf("  frame:");
@@ -379,7 +413,7 @@ void Instance::check_result(uint64_t cycle) {
   last_result_cycle = cycle;
   const uint64_t start_to_result = cycle - e.start_cycle;
   if (start_to_result > max_start_to_result) max_start_to_result = start_to_result;
-  if (check_start_latency && start_to_result > static_cast<uint64_t>(latency + 4)) {
+  if (check_start_latency && e.consecutive && start_to_result > static_cast<uint64_t>(latency + 4)) {
     char msg[160];
     std::snprintf(msg, sizeof msg, "%s: frame start to result %llu cycles exceeds L+4 (frame %d)",
                   name, static_cast<unsigned long long>(start_to_result), e.frame_id);
@@ -565,6 +599,8 @@ void Bench::set_port_config(int which, int port, int group, int queue) {
   Instance& in = *inst[which];
   ConfigRecord r = in.configs.back();
   r.from_cycle = in.axil.b_cycle + DEF_SLOT_FRAME;
+  std::printf("%s PORT%d_CFG group %d queue %d written, B in cycle %llu\n", in.name, port, group,
+              queue, static_cast<unsigned long long>(in.axil.b_cycle));
   r.cfg[port].start_group = group;
   r.cfg[port].default_queue = queue;
   in.configs.push_back(r);
@@ -609,7 +645,8 @@ void Bench::check_stats(int which) {
 }
 
 void Bench::report(const char* figure, double value, const char* unit) {
-  std::printf("RESULT %-40s %12.2f %s\n", figure, value, unit);
+  std::printf("RESULT %-44s %10.2f %-10s (make top-figures, seed %llu)\n", figure, value, unit,
+              static_cast<unsigned long long>(seed));
 }
 
 Frame Bench::make_frame(const PacketSpec& spec) {

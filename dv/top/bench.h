@@ -160,11 +160,13 @@ struct ConfigRecord {
 
 struct Expected {
   uint64_t cycle;
-  Result result;
-  Result alternative;
-  bool has_alternative;
+  Accepted header;
+  Hv hv;
+  bool parse_error;
+  bool len_est;
   uint64_t start_cycle;
   int frame_id;
+  bool consecutive;           // first two beats on consecutive cycles
   std::vector<uint8_t> head;  // captured bytes, for mismatch reports
 };
 
@@ -215,7 +217,8 @@ class Instance {
   void check_result(uint64_t cycle);
   void on_completion(const Command& cmd, const Bits& got, uint64_t cycle);
   void expect_header(const Accepted& a);
-  PortCfg config_at(uint64_t cycle, int port) const;
+  std::vector<Result> options(const Expected& e);
+  std::vector<PortCfg> configs_seen(uint64_t cycle, int port) const;
 };
 
 class Bench {

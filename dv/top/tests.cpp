@@ -253,6 +253,36 @@ void test_smoke(Bench& bench) {
   bench.drain();
   print_traffic(bench);
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
+
+  std::printf("DSCP color table with strobes\n");
+  for (int i = 0; i < 4; ++i) {
+    bench.write(kReceive, DFC_REG_DSCP_COLOR(i), 0x89ABCDEFu + i);
+    bench.write(kReceive, DFC_REG_DSCP_COLOR(i), 0, 0x5);
+    bench.check_reg(kReceive, DFC_REG_DSCP_COLOR(i), (0x89ABCDEFu + i) & 0xFF00FF00u, "DSCP_COLOR");
+  }
+
+  std::printf("VXLAN on a moved UDP port\n");
+  for (int w = 0; w < 2; ++w) {
+    bench.write(w, DFC_REG_VXLAN_PORT, 4790);
+    bench.check_reg(w, DFC_REG_VXLAN_PORT, 4790, "VXLAN_PORT");
+  }
+  bench.run(40);
+  PacketSpec vx = tcp_v4(0x0A000001, 0x0A010001, 5, 6);
+  vx.l4.type = DEF_L4_UDP;
+  vx.tunnel.type = DEF_TUN_VXLAN;
+  vx.tunnel.id = 100;
+  vx.tunnel.udp_port = 4790;
+  vx.inner_ip.version = 4;
+  vx.inner_l4.type = DEF_L4_TCP;
+  PacketSpec old_port = tcp_v4(0x0A000001, 0x0A010001, 5, DFC_VXLAN_PORT_RESET);
+  old_port.l4.type = DEF_L4_UDP;
+  old_port.length = 120;
+  for (int w = 0; w < 2; ++w)
+    for (int p = 0; p < 2; ++p) {
+      bench.inst[w]->send(bench.make_frame(vx), p);
+      bench.inst[w]->send(bench.make_frame(old_port), p);
+    }
+  bench.drain();
 }
 
 // Keep the update slots busy with bursts that no traffic group uses
@@ -302,7 +332,7 @@ void test_line_rate(Bench& bench) {
   bench.run(100);
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
-    const double cycles = static_cast<double>(in.last_result_cycle - in.first_result_cycle + 1);
+    const double cycles = static_cast<double>(in.last_result_cycle - in.first_result_cycle);
     const double mpps = (in.results - 1) * kClockMhz / cycles;
     char name[80];
     std::snprintf(name, sizeof name, "line_rate %s Mpps (64-byte)", in.name);
@@ -384,7 +414,12 @@ void test_commit_edge(Bench& bench) {
     a.mark = 0xE0E0;
     d.set_default(0, 0, a);
     d.set_default(0, 5, queue_action(50 + w));
+    in.flush_driver();
   }
+  for (int w = 0; w < 2; ++w) wait_commands(bench, *bench.inst[w]);
+
+  // Frames on both ports in the same cycles overdrive the slots, so only latency L is checked
+  for (int w = 0; w < 2; ++w) bench.inst[w]->check_start_latency = false;
 
   // Choose the cycle whose time is T, well after the commit arms
   const uint64_t edge = bench.cycle + 1200;
@@ -716,6 +751,9 @@ void test_reset(Bench& bench, int victim) {
   bench.run(4);
   in.in_reset = false;
   in.reset_models();
+  bench.check_reg(victim, DFC_REG_PORT0_CFG, 0, "PORT0_CFG");
+  bench.check_reg(victim, DFC_REG_PORT1_CFG, 0, "PORT1_CFG");
+  bench.check_reg(victim, DFC_REG_COMMITS, 0, "COMMITS");
   in.mac[0].paced = false;
   in.send(bench.make_frame(random_packet(bench.rng, mix)), 0);
   in.driver->nop();

@@ -23,7 +23,7 @@ TOP_DEFS_PERL := if (/^`define\s+DFC_(\w+)\s+(\d+\x27([dhb]))?([0-9A-Fa-f]+)\s*$
 TOP_TEST ?= smoke
 TOP_SEED ?= 1
 
-.PHONY: range-cover top-run top-figures
+.PHONY: range-cover top-run top-figures top-harness-verilator
 
 # The model reads the shared definitions through a generated C header
 $(TOP_DEFS_H): rtl/include/dfc_defs.vh dv/top/top.mk
@@ -56,3 +56,7 @@ top-figures: $(TOP_HARNESS)
 	@for t in line_rate burst_rate; do \
 	  $(TOP_HARNESS) +test=$$t +seed=1 | grep -E '^(RESULT|TEST)'; \
 	done
+
+# The same harness built by plain Verilator, for line and branch coverage
+top-harness-verilator:
+	$(MAKE) --no-print-directory top-harness SIM_CXX=$(VERILATOR) BUILD=$(BUILD)/verilator
