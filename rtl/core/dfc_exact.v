@@ -86,59 +86,76 @@ module dfc_exact #(
       .index(hash_index1)
   );
 
+  // Decode the op as it is taken
+  localparam OP_SEARCH = 0;
+  localparam OP_READ = 1;
+  localparam OP_WRITE = 2;
+  localparam OP_VIS = 3;
+  localparam OP_STASH_WRITE = 4;
+  localparam OP_STASH_VIS = 5;
+  localparam OP_STASH_READ = 6;
+  localparam OPS = 7;
+
+  wire [OPS-1:0] op_taken;
+
+  assign op_taken[OP_SEARCH] = op_accept && upd_op == `DFC_UOP_EX_SEARCH;
+  assign op_taken[OP_READ] = op_accept && upd_op == `DFC_UOP_EX_READ;
+  assign op_taken[OP_WRITE] = op_accept && upd_op == `DFC_UOP_EX_WRITE;
+  assign op_taken[OP_VIS] = op_accept && upd_op == `DFC_UOP_EX_VIS;
+  assign op_taken[OP_STASH_WRITE] = op_accept && upd_op == `DFC_UOP_EX_STASH_WR;
+  assign op_taken[OP_STASH_VIS] = op_accept && upd_op == `DFC_UOP_EX_STASH_VIS;
+  assign op_taken[OP_STASH_READ] = op_accept && upd_op == `DFC_UOP_EX_STASH_RD;
+
+  // Bucket ops name their bucket, the others use the hashes
+  wire bucket_op_taken = op_taken[OP_READ] || op_taken[OP_WRITE] || op_taken[OP_VIS];
+
   // Stage 3 registers
-  reg                     s3_lookup_reg;
-  reg                     s3_op_valid_reg;
-  reg                     s3_epoch_reg;
-  reg [        KEY_W-1:0] s3_key_reg;
-  reg [      INDEX_W-1:0] s3_index0_reg;
-  reg [      INDEX_W-1:0] s3_index1_reg;
-  reg [`DFC_UPD_OP_W-1:0] s3_op_reg;
-  reg                     s3_table_reg;
-  reg [        WAY_W-1:0] s3_way_reg;
-  reg [      INDEX_W-1:0] s3_bucket_reg;
-  reg [              1:0] s3_vis_we_reg;
-  reg [              1:0] s3_vis_val_reg;
+  reg s3_lookup_reg;
+  reg [OPS-1:0] s3_op_reg;
+  reg s3_epoch_reg;
+  reg [KEY_W-1:0] s3_key_reg;
+  reg [INDEX_W-1:0] s3_index0_reg;
+  reg [INDEX_W-1:0] s3_index1_reg;
+  reg s3_table_reg;
+  reg [WAY_W-1:0] s3_way_reg;
+  reg [STASH_INDEX_W-1:0] s3_stash_index_reg;
+  reg [1:0] s3_vis_we_reg;
+  reg [1:0] s3_vis_val_reg;
   reg [ENTRY_W-KEY_W-1:0] s3_entry_top_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      s3_lookup_reg   <= 1'b0;
-      s3_op_valid_reg <= 1'b0;
+      s3_lookup_reg <= 1'b0;
+      s3_op_reg     <= {OPS{1'b0}};
     end else begin
-      s3_lookup_reg   <= lookup;
-      s3_op_valid_reg <= op_accept;
+      s3_lookup_reg <= lookup;
+      s3_op_reg     <= op_taken;
     end
   end
 
   always @(posedge clk) begin
-    s3_epoch_reg     <= epoch;
-    s3_key_reg       <= hash_key;
-    s3_index0_reg    <= hash_index0;
-    s3_index1_reg    <= hash_index1;
-    s3_op_reg        <= upd_op;
-    s3_table_reg     <= upd_addr[ADDR_TABLE];
-    s3_way_reg       <= upd_addr[ADDR_WAY+:WAY_W];
-    s3_bucket_reg    <= upd_addr[INDEX_W-1:0];
-    s3_vis_we_reg    <= upd_vis_we;
-    s3_vis_val_reg   <= upd_vis_val;
-    s3_entry_top_reg <= upd_data[ENTRY_W-1:KEY_W];
+    s3_epoch_reg       <= epoch;
+    s3_key_reg         <= hash_key;
+    s3_index0_reg      <= bucket_op_taken ? upd_addr[INDEX_W-1:0] : hash_index0;
+    s3_index1_reg      <= bucket_op_taken ? upd_addr[INDEX_W-1:0] : hash_index1;
+    s3_table_reg       <= upd_addr[ADDR_TABLE];
+    s3_way_reg         <= upd_addr[ADDR_WAY+:WAY_W];
+    s3_stash_index_reg <= upd_addr[STASH_INDEX_W-1:0];
+    s3_vis_we_reg      <= upd_vis_we;
+    s3_vis_val_reg     <= upd_vis_val;
+    s3_entry_top_reg   <= upd_data[ENTRY_W-1:KEY_W];
   end
 
-  // Decode the update op
-  wire                     op_search = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_SEARCH;
-  wire                     op_read = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_READ;
-  wire                     op_write = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_WRITE;
-  wire                     op_vis = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_VIS;
-  wire                     op_stash_write = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_STASH_WR;
-  wire                     op_stash_vis = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_STASH_VIS;
-  wire                     op_stash_read = s3_op_valid_reg && s3_op_reg == `DFC_UOP_EX_STASH_RD;
-  wire                     op_bucket = op_read || op_write || op_vis;
+  wire                     op_search = s3_op_reg[OP_SEARCH];
+  wire                     op_read = s3_op_reg[OP_READ];
+  wire                     op_write = s3_op_reg[OP_WRITE];
+  wire                     op_vis = s3_op_reg[OP_VIS];
+  wire                     op_stash_write = s3_op_reg[OP_STASH_WRITE];
+  wire                     op_stash_vis = s3_op_reg[OP_STASH_VIS];
+  wire                     op_stash_read = s3_op_reg[OP_STASH_READ];
 
   wire [      ENTRY_W-1:0] op_entry = {s3_entry_top_reg, s3_key_reg};
 
-  // The stash entry number shares the low address bits with the bucket
-  wire [STASH_INDEX_W-1:0] op_stash_index = s3_bucket_reg[STASH_INDEX_W-1:0];
 
   // Stage 4 registers
   reg                      s4_lookup_reg;
@@ -172,7 +189,7 @@ module dfc_exact #(
     s4_key_reg         <= s3_key_reg;
     s4_index0_reg      <= s3_index0_reg;
     s4_index1_reg      <= s3_index1_reg;
-    s4_stash_index_reg <= op_stash_index;
+    s4_stash_index_reg <= s3_stash_index_reg;
   end
 
   // Tables
@@ -193,7 +210,7 @@ module dfc_exact #(
       .read_en        (s3_lookup_reg || op_search || (op_read && !s3_table_reg)),
       .write_en       (op_write && !s3_table_reg),
       .vis_write_en   ((op_write || op_vis) && !s3_table_reg),
-      .index          (op_bucket ? s3_bucket_reg : s3_index0_reg),
+      .index          (s3_index0_reg),
       .way            (s3_way_reg),
       .entry          (op_entry),
       .vis_we         (s3_vis_we_reg),
@@ -216,7 +233,7 @@ module dfc_exact #(
       .read_en        (s3_lookup_reg || op_search || (op_read && s3_table_reg)),
       .write_en       (op_write && s3_table_reg),
       .vis_write_en   ((op_write || op_vis) && s3_table_reg),
-      .index          (op_bucket ? s3_bucket_reg : s3_index1_reg),
+      .index          (s3_index1_reg),
       .way            (s3_way_reg),
       .entry          (op_entry),
       .vis_we         (s3_vis_we_reg),
@@ -242,7 +259,7 @@ module dfc_exact #(
       .key            (s3_key_reg),
       .write_en       (op_stash_write),
       .vis_write_en   (op_stash_write || op_stash_vis),
-      .index          (op_stash_index),
+      .index          (s3_stash_index_reg),
       .entry          (op_entry),
       .vis_we         (s3_vis_we_reg),
       .vis_val        (s3_vis_val_reg),

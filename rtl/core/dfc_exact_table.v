@@ -27,6 +27,7 @@ module dfc_exact_table #(
 
   localparam INDEX_W = $clog2(BUCKETS);
   localparam WAYS = `DFC_EX_WAYS;
+  localparam WAY_W = $clog2(WAYS);
   localparam WORD_W = WAYS * `DFC_EXE_W;
   localparam VIS_W = 2 * WAYS;
 
@@ -34,9 +35,8 @@ module dfc_exact_table #(
   reg     [ VIS_W-1:0] vis_read_reg;
   reg     [WORD_W-1:0] latch_reg;
   reg     [WORD_W-1:0] write_word;
-  reg     [ VIS_W-1:0] vis_written;
   integer              bucket;
-  integer              w;
+  integer              e;
 
   // Merge the new entry into the latched word
   always @* begin
@@ -68,17 +68,8 @@ module dfc_exact_table #(
 
   assign latch_word = latch_reg;
 
-  // Apply the written visibility bits of one way
-  always @* begin
-    vis_written = vis_reg[index];
-    for (w = 0; w < 2; w = w + 1) begin
-      if (vis_we[w]) begin
-        vis_written[2*way+w] = vis_val[w];
-      end
-    end
-  end
-
-  // Visibility flops, with the view copy applied after a same-cycle write
+  // Visibility flops. A write sets single bits, so it needs no read of the
+  // array, and a view copy in the same cycle copies the written value.
   always @(posedge clk) begin
     if (rst) begin
       for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
@@ -87,12 +78,18 @@ module dfc_exact_table #(
     end else if (view_copy) begin
       for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
         vis_reg[bucket] <= copy_view(
-            (vis_write_en && index == bucket[INDEX_W-1:0]) ? vis_written : vis_reg[bucket],
+            write_view(
+                vis_reg[bucket], vis_write_en && index == bucket[INDEX_W-1:0], way, vis_we, vis_val
+            ),
             view_copy_epoch
         );
       end
     end else if (vis_write_en) begin
-      vis_reg[index] <= vis_written;
+      for (e = 0; e < 2; e = e + 1) begin
+        if (vis_we[e]) begin
+          vis_reg[index][2*way+e] <= vis_val[e];
+        end
+      end
     end
   end
 
@@ -114,6 +111,23 @@ module dfc_exact_table #(
       assign way_equal[g] = word[g*`DFC_EXE_W+`DFC_EXE_KEY+:`DFC_EX_KEY_W] == key;
     end
   endgenerate
+
+  function [VIS_W-1:0] write_view;
+    input [VIS_W-1:0] vis;
+    input hit;
+    input [WAY_W-1:0] view_way;
+    input [1:0] view_we;
+    input [1:0] view_val;
+    integer i;
+    begin
+      write_view = vis;
+      for (i = 0; i < 2; i = i + 1) begin
+        if (hit && view_we[i]) begin
+          write_view[2*view_way+i] = view_val[i];
+        end
+      end
+    end
+  endfunction
 
   function [VIS_W-1:0] copy_view;
     input [VIS_W-1:0] vis;
