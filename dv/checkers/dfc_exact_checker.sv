@@ -24,8 +24,8 @@ module dfc_exact_checker #(
     input logic                                 upd_rsp_valid,
     input logic [           `DFC_UPD_RSP_W-1:0] upd_rsp_data,
     input logic [  $clog2(`DFC_EX_STASH+1)-1:0] stash_count,
-    input logic                                 op_valid,
-    input logic [            `DFC_UPD_OP_W-1:0] op,
+    input logic                                 search_taken,
+    input logic                                 read_taken,
     input logic                                 op_table,
     input logic [       $clog2(EX_BUCKETS)-1:0] op_bucket,
     input logic [       $clog2(EX_BUCKETS)-1:0] search_bucket0,
@@ -139,11 +139,11 @@ module dfc_exact_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       latched <= 2'b00;
-    end else if (op_valid && op == `DFC_UOP_EX_SEARCH) begin
+    end else if (search_taken) begin
       latched           <= 2'b11;
       latched_bucket[0] <= search_bucket0;
       latched_bucket[1] <= search_bucket1;
-    end else if (op_valid && op == `DFC_UOP_EX_READ) begin
+    end else if (read_taken) begin
       latched[op_table]        <= 1'b1;
       latched_bucket[op_table] <= op_bucket;
     end
@@ -259,10 +259,10 @@ bind dfc_exact dfc_exact_checker #(
     .upd_rsp_valid (upd_rsp_valid),
     .upd_rsp_data  (upd_rsp_data),
     .stash_count   (stash_count),
-    .op_valid      (s3_op_valid_reg),
-    .op            (s3_op_reg),
+    .search_taken  (s3_op_reg[OP_SEARCH]),
+    .read_taken    (s3_op_reg[OP_READ]),
     .op_table      (s3_table_reg),
-    .op_bucket     (s3_bucket_reg),
+    .op_bucket     (s3_table_reg ? s3_index1_reg : s3_index0_reg),
     .search_bucket0(s3_index0_reg),
     .search_bucket1(s3_index1_reg),
     .way_match     (s5_way_match_reg),

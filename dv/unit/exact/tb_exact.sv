@@ -138,7 +138,7 @@ module tb_exact_env #(
   key_t focus_key;
   lookup_expect_t lookup_queue[$];
   rsp_expect_t rsp_queue[$];
-  int count_history[3];
+  int count_history[2];
   rsp_t last_rsp;
   int lookups_checked;
   int hits_checked;
@@ -385,10 +385,9 @@ module tb_exact_env #(
   // Monitor: check outputs, follow transfers, drive the slot schedule
   always @(posedge clk) begin
     bit expect_ready;
-    bit hit;
-    action_t action;
     int places;
     bit e;
+    bit header;
     lookup_expect_t l;
     rsp_expect_t r;
 
@@ -398,14 +397,15 @@ module tb_exact_env #(
     // Check the hit output due this cycle
     if (lookup_queue.size() > 0 && lookup_queue[0].due == cycle) begin
       l = lookup_queue.pop_front();
-      if (!checking) begin
-      end else if (ex_hit !== l.hit) begin
-        fail($sformatf("ex_hit %b, expected %b for key %h", ex_hit, l.hit, l.key));
-      end else if (l.hit && ex_action !== l.action) begin
-        fail($sformatf("ex_action %h, expected %h for key %h", ex_action, l.action, l.key));
+      if (checking) begin
+        if (ex_hit !== l.hit) begin
+          fail($sformatf("ex_hit %b, expected %b for key %h", ex_hit, l.hit, l.key));
+        end else if (l.hit && ex_action !== l.action) begin
+          fail($sformatf("ex_action %h, expected %h for key %h", ex_action, l.action, l.key));
+        end
+        lookups_checked++;
+        if (l.hit) hits_checked++;
       end
-      lookups_checked++;
-      if (l.hit) hits_checked++;
     end else if (checking && ex_hit !== 1'b0) begin
       fail($sformatf("ex_hit %b with no lookup due", ex_hit));
     end
@@ -479,9 +479,9 @@ module tb_exact_env #(
     l.key = random_key();
     if (in_reset) begin
       // Markers stop a few cycles before the end of reset, as the rest of the pipeline is reset too
-      e = $urandom_range(1);
-      lookup <= e;
-      upd    <= !e && reset_cycles >= LAT && $urandom_range(1);
+      header = $urandom_range(1);
+      lookup <= header;
+      upd    <= !header && reset_cycles >= LAT && $urandom_range(1);
       epoch  <= $urandom_range(1);
       key    <= l.key;
     end else if (slot_pos == `DFC_SLOT_UPD_A || slot_pos == `DFC_SLOT_UPD_B) begin
@@ -816,7 +816,6 @@ module tb_exact_env #(
     int stashed = 0;
     int victim;
     key_t refused_key;
-    rsp_t rsp;
 
     $display("%s: filling table 0 bucket %0d and table 1 bucket %0d into the stash", NAME, bucket0,
              bucket1);
