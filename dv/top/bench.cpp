@@ -456,6 +456,7 @@ Bench::Bench(int argc, char** argv, uint64_t s) : rng(s), seed(s) {
   context->commandArgs(argc, argv);
   context->randReset(2);
   context->randSeed(static_cast<int>(s & 0x7FFFFFFF) + 1);
+  context->fatalOnError(false);
   top.reset(new Vdfc_top(context.get(), "top"));
   inst[kReceive].reset(new Instance(*this, kReceive));
   inst[kTransmit].reset(new Instance(*this, kTransmit));
@@ -506,8 +507,8 @@ void Bench::step() {
   top->clk = 1;
   top->eval();
   ++cycle;
-  if (context->gotFinish()) {
-    error("simulation stopped by an assertion or $finish");
+  if (context->gotError() || context->gotFinish()) {
+    error("a bound assertion failed or the simulation was stopped");
     std::printf("TEST FAILED\n");
     std::exit(1);
   }
