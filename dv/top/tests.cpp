@@ -189,6 +189,15 @@ void setup(Bench& bench) {
               static_cast<unsigned long long>(bench.cycle));
 }
 
+// Gaps on the command ring and back-pressure on completions
+void throttle_ring(Bench& bench) {
+  for (int w = 0; w < 2; ++w) {
+    bench.inst[w]->ring.valid_percent = 75;
+    bench.inst[w]->ring.ready_percent = 60;
+    bench.inst[w]->axil.ready_percent = 70;
+  }
+}
+
 void print_traffic(Bench& bench) {
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -203,6 +212,7 @@ void print_traffic(Bench& bench) {
 
 void test_smoke(Bench& bench) {
   bench.power_up();
+  throttle_ring(bench);
   std::printf("identification registers\n");
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -406,6 +416,7 @@ void test_burst_rate(Bench& bench) {
 
 void test_commit_edge(Bench& bench) {
   setup(bench);
+  throttle_ring(bench);
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
     Driver& d = *in.driver;
@@ -650,6 +661,7 @@ void test_cmd_errors(Bench& bench) {
 
 void test_frame_errors(Bench& bench) {
   setup(bench);
+  throttle_ring(bench);
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
     TrafficMix mix;
@@ -725,6 +737,7 @@ void test_overflow(Bench& bench) {
 
 void test_reset(Bench& bench, int victim) {
   setup(bench);
+  throttle_ring(bench);
   bench.watchdog = bench.cycle + 400000;
   Instance& in = *bench.inst[victim];
   Instance& other = *bench.inst[1 - victim];
@@ -751,10 +764,8 @@ void test_reset(Bench& bench, int victim) {
   bench.run(4);
   in.in_reset = false;
   in.reset_models();
-  bench.check_reg(victim, DFC_REG_PORT0_CFG, 0, "PORT0_CFG");
-  bench.check_reg(victim, DFC_REG_PORT1_CFG, 0, "PORT1_CFG");
-  bench.check_reg(victim, DFC_REG_COMMITS, 0, "COMMITS");
   in.mac[0].paced = false;
+  in.ring.valid_percent = 100;
   in.send(bench.make_frame(random_packet(bench.rng, mix)), 0);
   in.driver->nop();
   in.flush_driver();
@@ -763,7 +774,11 @@ void test_reset(Bench& bench, int victim) {
   std::printf("%s: first cycle after reset %llu, command beat accepted %s\n", in.name,
               static_cast<unsigned long long>(first), in.ring.waiting.empty() ? "later" : "at once");
   if (in.ring.waiting.empty()) bench.error(std::string(in.name) + ": command not taken in the first cycle after reset");
+  in.ring.valid_percent = 75;
   wait_commands(bench, in);
+  bench.check_reg(victim, DFC_REG_PORT0_CFG, 0, "PORT0_CFG");
+  bench.check_reg(victim, DFC_REG_PORT1_CFG, 0, "PORT1_CFG");
+  bench.check_reg(victim, DFC_REG_COMMITS, 0, "COMMITS");
 
   // The instance comes back with its policy while the other kept running
   configure_ports(bench, victim);
@@ -801,6 +816,7 @@ std::vector<std::vector<uint8_t>> colliding_tuples(Instance& in, int group, int 
 
 void test_exact_stash(Bench& bench) {
   setup(bench);
+  throttle_ring(bench);
   Instance& tx = bench.tx();
   const std::vector<std::vector<uint8_t>> tuples = colliding_tuples(tx, 0, 26);
   std::printf("found %zu keys sharing both buckets\n", tuples.size());
@@ -839,6 +855,7 @@ void test_exact_stash(Bench& bench) {
 
 void test_jumps(Bench& bench) {
   setup(bench);
+  throttle_ring(bench);
   Instance& rx = bench.rx();
   std::printf("directed frames through each jump path\n");
   std::vector<PacketSpec> specs;
