@@ -22,10 +22,12 @@ struct Table {
       entry[i] = c;
     }
   }
-  uint32_t run(const uint8_t* data, size_t n) const {
-    uint32_t crc = 0xFFFFFFFFu;
+  uint32_t update(uint32_t crc, const uint8_t* data, size_t n) const {
     for (size_t i = 0; i < n; ++i) crc = entry[(crc ^ data[i]) & 0xFFu] ^ (crc >> 8);
-    return crc ^ 0xFFFFFFFFu;
+    return crc;
+  }
+  uint32_t run(const uint8_t* data, size_t n) const {
+    return update(0xFFFFFFFFu, data, n) ^ 0xFFFFFFFFu;
   }
 };
 
@@ -44,4 +46,12 @@ uint32_t crc32_ieee(const uint8_t* data, size_t n) { return crc_reflected(data, 
 
 uint32_t crc32_castagnoli(const uint8_t* data, size_t n) {
   return crc_reflected(data, n, 0x82F63B78u);
+}
+
+uint32_t crc32_ieee_update(uint32_t state, const uint8_t* data, size_t n) {
+  return ieee_table.update(state, data, n);
+}
+
+uint32_t crc32_castagnoli_update(uint32_t state, const uint8_t* data, size_t n) {
+  return castagnoli_table.update(state, data, n);
 }

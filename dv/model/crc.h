@@ -13,4 +13,8 @@ uint32_t crc32_castagnoli(const uint8_t* data, size_t n);
 uint32_t crc32_ieee_fast(const uint8_t* data, size_t n);
 uint32_t crc32_castagnoli_fast(const uint8_t* data, size_t n);
 
+// Raw register update, without the initial and final inversion
+uint32_t crc32_ieee_update(uint32_t state, const uint8_t* data, size_t n);
+uint32_t crc32_castagnoli_update(uint32_t state, const uint8_t* data, size_t n);
+
 #endif

@@ -792,24 +792,36 @@ void test_reset(Bench& bench, int victim) {
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
 }
 
-// Keys of one group that share both buckets
+// Keys of one group that share both buckets. Only the source address changes, and it sits in
+// key bytes 1 to 4, so the hash of bytes 39 down to 5 is computed once.
 std::vector<std::vector<uint8_t>> colliding_tuples(Instance& in, int group, int count) {
   std::vector<std::vector<uint8_t>> found;
+  const uint32_t mask = static_cast<uint32_t>(in.ex_buckets - 1);
+  const Bits first = in.driver->flow_key(0, group, tuple_bytes(0x0A000000, 0x0A010203, 6, 80, 8080, DEF_L4_TCP));
+  uint8_t head[35];
+  for (int j = 0; j < 35; ++j) head[j] = first.byte(39 - j);
+  const uint32_t state0 = crc32_ieee_update(0xFFFFFFFFu, head, 35);
+  const uint32_t state1 = crc32_castagnoli_update(0xFFFFFFFFu, head, 35);
   int want0 = -1;
   int want1 = -1;
-  const uint32_t mask = static_cast<uint32_t>(in.ex_buckets - 1);
   for (uint32_t src = 0x0A000000; found.size() < static_cast<size_t>(count); ++src) {
     const std::vector<uint8_t> t = tuple_bytes(src, 0x0A010203, 6, 80, 8080, DEF_L4_TCP);
-    const Bits key = in.driver->flow_key(0, group, t);
-    uint8_t bytes[40];
-    for (int j = 0; j < 40; ++j) bytes[j] = key.byte(39 - j);
-    const int b0 = static_cast<int>(crc32_ieee_fast(bytes, 40) & mask);
-    const int b1 = static_cast<int>(crc32_castagnoli_fast(bytes, 40) & mask);
+    const uint8_t tail[5] = {t[4], t[3], t[2], t[1], first.byte(0)};
+    const int b0 = static_cast<int>((crc32_ieee_update(state0, tail, 5) ^ 0xFFFFFFFFu) & mask);
+    const int b1 = static_cast<int>((crc32_castagnoli_update(state1, tail, 5) ^ 0xFFFFFFFFu) & mask);
     if (want0 < 0) {
       want0 = b0;
       want1 = b1;
     }
-    if (b0 == want0 && b1 == want1) found.push_back(t);
+    if (b0 == want0 && b1 == want1) {
+      // Confirm with the model's own hash
+      const Bits key = in.driver->flow_key(0, group, t);
+      if (in.core.bucket(0, key) != b0 || in.core.bucket(1, key) != b1) {
+        in.bench.error("fast key search disagrees with the model hash");
+        break;
+      }
+      found.push_back(t);
+    }
   }
   return found;
 }
@@ -817,40 +829,46 @@ std::vector<std::vector<uint8_t>> colliding_tuples(Instance& in, int group, int 
 void test_exact_stash(Bench& bench) {
   setup(bench);
   throttle_ring(bench);
-  Instance& tx = bench.tx();
-  const std::vector<std::vector<uint8_t>> tuples = colliding_tuples(tx, 0, 26);
-  std::printf("found %zu keys sharing both buckets\n", tuples.size());
-  Driver& d = *tx.driver;
-  for (int i = 0; i < 25; ++i) d.add_flow(0, 0, tuples[i], queue_action(100 + i));
-  d.commit(0);
-  tx.flush_driver();
-  wait_commands(bench, tx);
-  bench.check_reg(kTransmit, DFC_REG_STASH_USED, 16, "STASH_USED");
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
 
-  // Traffic on every stored flow, the stash ones included
-  auto send_flows = [&](int n) {
-    for (int i = 0; i < n; ++i) {
-      const std::vector<uint8_t>& t = tuples[i];
-      const uint32_t src = static_cast<uint32_t>(t[1]) << 24 | t[2] << 16 | t[3] << 8 | t[4];
-      tx.send(bench.make_frame(tcp_v4(src, 0x0A010203, 80, 8080)), i % 2);
-    }
-  };
-  send_flows(26);
-  bench.drain();
+    // Two ways sets and the stash filled, then one refusal
+    const int stored = w == kTransmit ? 24 : 20;
+    const std::vector<std::vector<uint8_t>> tuples = colliding_tuples(in, 0, stored + 2);
+    std::printf("%s: %zu keys share both buckets\n", in.name, tuples.size());
+    for (int i = 0; i <= stored; ++i) d.add_flow(0, 0, tuples[i], queue_action(100 + i));
+    d.commit(0);
+    in.flush_driver();
+    wait_commands(bench, in);
+    bench.check_reg(w, DFC_REG_STASH_USED, static_cast<uint32_t>(in.core.stash_used()),
+                    "STASH_USED");
 
-  // Delete one, retry the refused one before and after a commit
-  d.delete_flow(0, 0, tuples[0]);
-  d.add_flow(0, 0, tuples[24], queue_action(124));
-  d.commit(0);
-  d.add_flow(0, 0, tuples[24], queue_action(124));
-  d.add_flow(0, 0, tuples[1], queue_action(1));
-  d.commit(0);
-  tx.flush_driver();
-  wait_commands(bench, tx);
-  send_flows(26);
-  bench.drain();
+    // Traffic on every stored flow, the stash ones included
+    auto send_flows = [&]() {
+      for (size_t i = 0; i < tuples.size(); ++i) {
+        const std::vector<uint8_t>& t = tuples[i];
+        const uint32_t src = static_cast<uint32_t>(t[1]) << 24 | t[2] << 16 | t[3] << 8 | t[4];
+        in.send(bench.make_frame(tcp_v4(src, 0x0A010203, 80, 8080)), static_cast<int>(i % 2));
+      }
+    };
+    send_flows();
+    bench.drain();
+
+    // Delete one, retry the refused one before and after a commit
+    d.delete_flow(0, 0, tuples[0]);
+    d.add_flow(0, 0, tuples[stored], queue_action(200));
+    d.commit(0);
+    d.add_flow(0, 0, tuples[stored], queue_action(200));
+    d.add_flow(0, 0, tuples[1], queue_action(1));
+    d.commit(0);
+    in.flush_driver();
+    wait_commands(bench, in);
+    send_flows();
+    bench.drain();
+  }
   print_traffic(bench);
-  bench.check_stats(kTransmit);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
 }
 
 void test_jumps(Bench& bench) {
