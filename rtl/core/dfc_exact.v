@@ -156,7 +156,6 @@ module dfc_exact #(
 
   wire [      ENTRY_W-1:0] op_entry = {s3_entry_top_reg, s3_key_reg};
 
-
   // Stage 4 registers
   reg                      s4_lookup_reg;
   reg                      s4_search_reg;
