@@ -296,9 +296,9 @@ void test_smoke(Bench& bench) {
 }
 
 // Keep the update slots busy with bursts that no traffic group uses
-void saturate_updates(Bench& bench, Instance& in, int group, int bursts) {
+void saturate_updates(Bench& bench, Instance& in, int group, int bursts, int flows = 0) {
   Driver& d = *in.driver;
-  for (int s = 0; s < in.stages; ++s) d.define_group(s, group, {F_SPORT, F_DPORT}, {}, false);
+  for (int s = 0; s < in.stages; ++s) d.define_group(s, group, {F_SPORT, F_DPORT}, five_tuple(), true);
   int made = 0;
   for (int s = in.stages - 1; s >= 0 && made < bursts; --s) {
     while (d.free_rules(s) >= 64 && made < bursts) {
@@ -310,6 +310,12 @@ void saturate_updates(Bench& bench, Instance& in, int group, int bursts) {
       ++made;
     }
   }
+
+  // Exact inserts then keep the update slots busy
+  for (int f = 0; f < flows; ++f)
+    d.add_flow(0, group, tuple_bytes(static_cast<uint32_t>(bench.rng()), 0x0C000000u + f, 17,
+                                     static_cast<uint16_t>(f), 9, DEF_L4_UDP),
+               queue_action(f & 0xFF));
   in.flush_driver();
 }
 
@@ -325,7 +331,8 @@ void test_line_rate(Bench& bench) {
   mix.ext_percent = 0;
   mix.options_percent = 0;
   const int frames = 4000;
-  for (int w = 0; w < 2; ++w) saturate_updates(bench, *bench.inst[w], 9, w == kReceive ? 56 : 7);
+  for (int w = 0; w < 2; ++w)
+    saturate_updates(bench, *bench.inst[w], 9, w == kReceive ? 56 : 7, w == kReceive ? 0 : 400);
   for (int w = 0; w < 2; ++w) {
     bench.inst[w]->results = 0;
     for (int p = 0; p < 2; ++p) offer(bench, *bench.inst[w], p, frames, mix);
@@ -351,8 +358,10 @@ void test_line_rate(Bench& bench) {
     bench.report(name, static_cast<double>(in.refused), "headers");
     std::snprintf(name, sizeof name, "line_rate %s max start to result", in.name);
     bench.report(name, static_cast<double>(in.max_start_to_result), "cycles");
-    std::snprintf(name, sizeof name, "line_rate %s update commands done", in.name);
-    bench.report(name, static_cast<double>(in.ring.completions), "commands");
+    std::snprintf(name, sizeof name, "line_rate %s commands left at the end", in.name);
+    bench.report(name, static_cast<double>(in.ring.queue.size() + in.ring.waiting.size()),
+                 "commands");
+    if (in.ring.idle()) bench.error(std::string(in.name) + ": update slots went idle during the run");
     if (in.refused) bench.error(std::string(in.name) + ": header queue overflow at line rate");
     if (mpps < 297.6) bench.error(std::string(in.name) + ": below 297.6 Mpps");
   }
