@@ -154,6 +154,18 @@ def prepare_unit(root, name, folder, build, timeout):
     return ""
 
 
+def random_start_parts(root, file_list):
+    """Simulator words that start every design module from random state."""
+    template = os.environ.get("SIM_PART", "")
+    words = []
+    for line in (root / file_list).read_text().splitlines():
+        path = line.split("//")[0].strip()
+        if path.endswith(".v") and (path.startswith("rtl/") or path.startswith("dv/models/")):
+            module = Path(path).stem
+            words += [word.format(module=module) for word in shlex.split(template)]
+    return words
+
+
 def run_unit(root, test, build, timeout):
     template = os.environ.get("SIM_RUN")
     if not template:
@@ -172,7 +184,12 @@ def run_unit(root, test, build, timeout):
         "tb": str(folder / f"tb_{test.name}.sv"),
         "top": f"tb_{test.name}",
     }
-    command = [word.format(**fields) for word in shlex.split(template)]
+    command = []
+    for word in shlex.split(template):
+        if word == "{parts}":
+            command += random_start_parts(root, folder / "files.f")
+        else:
+            command.append(word.format(**fields))
     code = run_command(command, root, log, timeout)
     if code is None:
         return TIMED_OUT, f"no end after {timeout} s", log
