@@ -194,14 +194,18 @@ module tb_wcam;
     end
   end
 
+  // Loops carry unroll_disable because the open simulator inlines every task
+  // call, and unrolled row and stride loops made its build run for an hour
   function automatic logic [KEY_W-1:0] random_key();
     logic [KEY_W-1:0] value;
+    /* verilator unroll_disable */
     for (int word = 0; word < KEY_W / 32; word++) value[word*32+:32] = $urandom;
     return value;
   endfunction
 
   function automatic logic [`DFC_UPD_DATA_W-1:0] random_data();
     logic [`DFC_UPD_DATA_W-1:0] value;
+    /* verilator unroll_disable */
     for (int word = 0; word < `DFC_UPD_DATA_W / 32; word++) value[word*32+:32] = $urandom;
     return value;
   endfunction
@@ -230,6 +234,7 @@ module tb_wcam;
     logic [KEY_W-1:0] care;
     int               pick;
     value = base_value[$urandom_range(0, 7)];
+    /* verilator unroll_disable */
     for (int stride = 0; stride < STRIDES; stride++) begin
       pick = $urandom_range(0, 99);
       if (pick < 35) care[stride*NIBBLE_W+:NIBBLE_W] = 4'h0;
@@ -245,6 +250,7 @@ module tb_wcam;
     if ($urandom_range(0, 3) == 0) begin
       value = random_key();
       care  = '1;
+      /* verilator unroll_disable */
       for (int stride = 0; stride < STRIDES; stride++) begin
         if ($urandom_range(0, 9) == 0) care[stride*NIBBLE_W+:NIBBLE_W] = 4'h0;
       end
@@ -323,7 +329,9 @@ module tb_wcam;
     row = request.addr[3:0];
     if (request.op == `DFC_UOP_WC_ROW) begin
       last_row = row[NIBBLE_W-1:0];
+      /* verilator unroll_disable */
       for (int stride = 0; stride < STRIDES; stride++) begin
+        /* verilator unroll_disable */
         for (int rule = 0; rule < SEG_RULES; rule++) begin
           if (request.mask[rule]) begin
             model_rows[dut][stride][row][segment*SEG_RULES+rule] = request.data[stride*SEG_RULES+rule];
@@ -332,14 +340,17 @@ module tb_wcam;
         end
       end
       if (row == ROWS - 1) begin
+        /* verilator unroll_disable */
         for (int rule = 0; rule < SEG_RULES; rule++) begin
           if (request.mask[rule]) rule_pending[dut][segment*SEG_RULES+rule] = 1'b0;
         end
       end
     end
     if (request.op == `DFC_UOP_WC_ROW || request.op == `DFC_UOP_WC_VIS) begin
+      /* verilator unroll_disable */
       for (int view = 0; view < 2; view++) begin
         if (request.vis_we[view]) begin
+          /* verilator unroll_disable */
           for (int rule = 0; rule < SEG_RULES; rule++) begin
             if (request.mask[rule])
               model_vis[dut][view][segment*SEG_RULES+rule] = request.vis_val[view];
@@ -350,6 +361,7 @@ module tb_wcam;
     if (request.op == `DFC_UOP_WC_SEGSWAP) begin
       position_a = request.addr[4:0];
       position_b = request.addr[9:5];
+      /* verilator unroll_disable */
       for (int view = 0; view < 2; view++) begin
         if (request.vis_we[view]) begin
           held = model_map[dut][view][position_a];
@@ -362,8 +374,10 @@ module tb_wcam;
   endtask
 
   task automatic model_copy(input bit source);
+    /* verilator unroll_disable */
     for (int dut = 0; dut < DUTS; dut++) begin
       model_vis[dut][!source] = model_vis[dut][source];
+      /* verilator unroll_disable */
       for (int position = 0; position < MAX_SEGMENTS; position++) begin
         model_map[dut][!source][position] = model_map[dut][source][position];
       end
@@ -382,6 +396,7 @@ module tb_wcam;
     int                   matching;
     match   = model_vis[dut][view];
     unknown = '0;
+    /* verilator unroll_disable */
     for (int stride = 0; stride < STRIDES; stride++) begin
       nibble = probe[stride*NIBBLE_W+:NIBBLE_W];
       match &= model_rows[dut][stride][nibble];
@@ -390,6 +405,7 @@ module tb_wcam;
     hit = 1'b0;
     index = '0;
     matching = 0;
+    /* verilator unroll_disable */
     for (int position = 0; position < positions[dut]; position++) begin
       segment = model_map[dut][view][position];
       if ((model_vis[dut][view][segment*SEG_RULES+:SEG_RULES] & unknown[segment*SEG_RULES+:SEG_RULES]) != '0) begin
@@ -398,6 +414,7 @@ module tb_wcam;
         errors++;
       end
       segment_match = match[segment*SEG_RULES+:SEG_RULES];
+      /* verilator unroll_disable */
       for (int rule = 0; rule < SEG_RULES; rule++) begin
         if (segment_match[rule]) begin
           matching++;
@@ -425,6 +442,7 @@ module tb_wcam;
     logic [2*SEG_RULES-1:0] pairs;
     pairs = '0;
     if (vq_target == `DFC_TGT_WCAM && vq_stage == stage_of[dut][1:0] && vq_addr < segments[dut]) begin
+      /* verilator unroll_disable */
       for (int rule = 0; rule < SEG_RULES; rule++) begin
         pairs[2*rule]   = model_vis[dut][0][vq_addr*SEG_RULES+rule];
         pairs[2*rule+1] = model_vis[dut][1][vq_addr*SEG_RULES+rule];
@@ -437,6 +455,7 @@ module tb_wcam;
   task automatic check_outputs();
     int slot;
     slot = cycle % 8;
+    /* verilator unroll_disable */
     for (int dut = 0; dut < DUTS; dut++) begin
       if (expect_valid[dut][slot]) begin
         if (wc_hit[dut] !== expect_hit[dut][slot] ||
@@ -518,6 +537,7 @@ module tb_wcam;
     #1;
 
     // Ready only for the addressed instance with the marker present
+    /* verilator unroll_disable */
     for (int dut = 0; dut < DUTS; dut++) begin
       ready_expected = upd_valid && upd && upd_target == `DFC_TGT_WCAM &&
           upd_stage == stage_of[dut][1:0];
@@ -545,6 +565,7 @@ module tb_wcam;
     if (lookup) begin
       slot = (cycle + `DFC_WC_LAT) % 8;
       if (cycle % SLOT_PERIOD == 0 || cycle % SLOT_PERIOD == SLOT_PERIOD - 2) adjacent_checks++;
+      /* verilator unroll_disable */
       for (int dut = 0; dut < DUTS; dut++) begin
         model_lookup(dut, epoch, key, result_hit, result_index);
         expect_valid[dut][slot] = 1'b1;
@@ -554,23 +575,30 @@ module tb_wcam;
     end
   endtask
 
-  task automatic step();
-    drive_cycle();
-    @(posedge clk);
-    #1;
-    cycle++;
-    check_outputs();
-  endtask
+  // One process drives and checks every cycle, so the model runs in one place
+  bit running;
+
+  initial begin
+    running = 1'b0;
+    wait (running);
+    forever begin
+      drive_cycle();
+      @(posedge clk);
+      #1;
+      cycle++;
+      check_outputs();
+    end
+  end
 
   task automatic run_cycles(input int count);
-    repeat (count) step();
+    repeat (count) @(posedge clk);
   endtask
 
   task automatic drain();
     int waited;
     waited = 0;
     while (requests.size() > 0 || copy_pending) begin
-      step();
+      @(posedge clk);
       waited++;
       if (waited > DRAIN_CYCLES) begin
         $error("requests not accepted after %0d cycles in phase %s", DRAIN_CYCLES, phase);
@@ -623,15 +651,19 @@ module tb_wcam;
                             input logic [1:0] vis_we, input logic [1:0] vis_val);
     logic [`DFC_UPD_DATA_W-1:0] data;
     int                         rule;
+    /* verilator unroll_disable */
     for (int offset = 0; offset < SEG_RULES; offset++) begin
       if (mask[offset]) begin
         new_rule(dut, segment * SEG_RULES + offset);
         rule_pending[dut][segment*SEG_RULES+offset] = 1'b1;
       end
     end
+    /* verilator unroll_disable */
     for (int row = 0; row < ROWS; row++) begin
       data = random_data();
+      /* verilator unroll_disable */
       for (int stride = 0; stride < STRIDES; stride++) begin
+        /* verilator unroll_disable */
         for (int offset = 0; offset < SEG_RULES; offset++) begin
           rule = segment * SEG_RULES + offset;
           if (mask[offset]) begin
@@ -691,11 +723,13 @@ module tb_wcam;
     logic [KEY_W-1:0] probe;
     bit               by_rows;
     phase = "row builder";
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 2000; trial++) begin
       new_rule(0, 0);
       probe = random_key();
       if (trial % 2 == 0) probe = (rule_value[0][0] & rule_care[0][0]) | (probe & ~rule_care[0][0]);
       by_rows = 1'b1;
+      /* verilator unroll_disable */
       for (int stride = 0; stride < STRIDES; stride++) begin
         by_rows &=
             row_bit(rule_value[0][0], rule_care[0][0], stride, probe[stride*NIBBLE_W+:NIBBLE_W]);
@@ -738,6 +772,7 @@ module tb_wcam;
     positions[1] = SMALL_RULES / SEG_RULES;
     stage_of[0] = BIG_STAGE;
     stage_of[1] = SMALL_STAGE;
+    /* verilator unroll_disable */
     for (int index = 0; index < 8; index++) base_value[index] = random_key();
     for (dut = 0; dut < DUTS; dut++) begin
       lookups[dut] = 0;
@@ -750,17 +785,22 @@ module tb_wcam;
       model_vis[dut][0] = '0;
       model_vis[dut][1] = '0;
       expect_vq[dut] = '0;
+      /* verilator unroll_disable */
       for (int stride = 0; stride < STRIDES; stride++) begin
+        /* verilator unroll_disable */
         for (int row = 0; row < ROWS; row++) begin
           model_rows[dut][stride][row]  = '0;
           model_known[dut][stride][row] = '0;
         end
       end
+      /* verilator unroll_disable */
       for (int view = 0; view < 2; view++) begin
+        /* verilator unroll_disable */
         for (int position = 0; position < MAX_SEGMENTS; position++) begin
           model_map[dut][view][position] = position;
         end
       end
+      /* verilator unroll_disable */
       for (int slot = 0; slot < 8; slot++) expect_valid[dut][slot] = 1'b0;
     end
 
@@ -790,6 +830,7 @@ module tb_wcam;
     repeat (8) @(posedge clk);
     #1;
     rst = 1'b0;
+    running = 1'b1;
     $display("[%0d] reset released", cycle);
 
     // Empty tables miss everywhere
@@ -832,6 +873,7 @@ module tb_wcam;
     focus_dut = -1;
     phase = "visibility";
     lookup_mode = LOOKUP_DENSE;
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 60; trial++) begin
       dut = $urandom_range(0, DUTS - 1);
       segment = $urandom_range(0, segments[dut] - 1);
@@ -846,6 +888,7 @@ module tb_wcam;
 
     // Segment swaps in one or both maps, spares included
     phase = "swap";
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 60; trial++) begin
       dut = $urandom_range(0, DUTS - 1);
       position_a = $urandom_range(0, segments[dut] - 1);
@@ -859,6 +902,7 @@ module tb_wcam;
 
     // View copies in both directions
     phase = "view copy";
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 8; trial++) begin
       dut = $urandom_range(0, DUTS - 1);
       segment = $urandom_range(0, segments[dut] - 1);
@@ -879,6 +923,7 @@ module tb_wcam;
     // Rewrite rows of visible rules, so that each slot shows its write timing
     phase = "rewrite";
     lookup_mode = LOOKUP_DENSE;
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 8; trial++) begin
       dut = trial % DUTS;
       segment = model_map[dut][$urandom_range(0, 1)][$urandom_range(0, positions[dut]-1)];
@@ -893,6 +938,7 @@ module tb_wcam;
     // Replacement of searched segments through the spares
     phase = "replace";
     lookup_mode = LOOKUP_ALTERNATE;
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 4; trial++) begin
       replace_segment(trial % DUTS);
       report_progress();
@@ -901,6 +947,7 @@ module tb_wcam;
     // Random mix, bursts and copies beside each other
     phase = "mix";
     lookup_mode = LOOKUP_RANDOM;
+    /* verilator unroll_disable */
     for (int trial = 0; trial < 80; trial++) begin
       dut = $urandom_range(0, DUTS - 1);
       segment = $urandom_range(0, segments[dut] - 1);
