@@ -19,34 +19,40 @@ module dfc_update_burst_buf (
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
   localparam KEY_W = `DFC_WC_KEY_W;
+  localparam ACT_W = `DFC_ACT_W;
   localparam STRIDES = `DFC_WC_STRIDES;
   localparam ENTRIES = 2 * SEG_RULES;
 
-  // Rule value, mask and action per bank and rule position
-  reg [     KEY_W-1:0] value_mem [0:ENTRIES-1];
-  reg [     KEY_W-1:0] mask_mem  [0:ENTRIES-1];
-  reg [`DFC_ACT_W-1:0] action_mem[0:ENTRIES-1];
+  // Every rule of a bank is read at once to build a row, so the buffer is kept in flops
+  reg [ENTRIES*KEY_W-1:0] value_bits;
+  reg [ENTRIES*KEY_W-1:0] mask_bits;
+  reg [ENTRIES*ACT_W-1:0] action_bits;
 
+  wire [6:0] store_entry;
+
+  assign store_entry = {store_bank, store_pos};
+
+  // Store a rule or its action
   always @(posedge clk) begin
     if (store_value_en) begin
-      value_mem[{store_bank, store_pos}] <= store_data[0+:KEY_W];
-      mask_mem[{store_bank, store_pos}]  <= store_data[KEY_W+:KEY_W];
+      value_bits[store_entry*KEY_W+:KEY_W] <= store_data[0+:KEY_W];
+      mask_bits[store_entry*KEY_W+:KEY_W]  <= store_data[KEY_W+:KEY_W];
     end
     if (store_action_en) begin
-      action_mem[{store_bank, store_pos}] <= store_data[0+:`DFC_ACT_W];
+      action_bits[store_entry*ACT_W+:ACT_W] <= store_data[0+:ACT_W];
     end
   end
 
   // Build one row of every stride
-  integer rule;
-  integer stride;
-  reg [KEY_W-1:0] value;
-  reg [KEY_W-1:0] mask;
+  integer             rule;
+  integer             stride;
+  reg     [KEY_W-1:0] value;
+  reg     [KEY_W-1:0] mask;
   always @* begin
     row_bits = {`DFC_UPD_DATA_W{1'b0}};
     for (rule = 0; rule < SEG_RULES; rule = rule + 1) begin
-      value = value_mem[{read_bank, rule[5:0]}];
-      mask  = mask_mem[{read_bank, rule[5:0]}];
+      value = read_bank ? value_bits[(SEG_RULES+rule)*KEY_W+:KEY_W] : value_bits[rule*KEY_W+:KEY_W];
+      mask = read_bank ? mask_bits[(SEG_RULES+rule)*KEY_W+:KEY_W] : mask_bits[rule*KEY_W+:KEY_W];
       for (stride = 0; stride < STRIDES; stride = stride + 1) begin
         row_bits[SEG_RULES*stride+rule] = read_rules[rule] &&
             (((read_row ^ value[4*stride+:4]) & mask[4*stride+:4]) == 4'd0);
@@ -55,11 +61,12 @@ module dfc_update_burst_buf (
   end
 
   // Read the four actions of one group
-  integer lane;
+  wire [4:0] group_entry;
+
+  assign group_entry = {read_bank, read_group};
+
   always @* begin
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      group_actions[`DFC_ACT_W*lane+:`DFC_ACT_W] = action_mem[{read_bank, read_group, lane[1:0]}];
-    end
+    group_actions = action_bits[group_entry*4*ACT_W+:4*ACT_W];
   end
 
 endmodule
