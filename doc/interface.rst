@@ -437,7 +437,10 @@ that headers use outside a commit is the active epoch, and the other is the
 shadow epoch. A command changes only the shadow epoch's view, and contents
 are written only into places invisible in both epochs.
 
-A COMMIT with time T arms the switch. While it is armed, a header accepted
+A COMMIT with time T arms the switch once every earlier command has
+completed, and a header accepted before that keeps the active epoch whatever
+its timestamp. Set T far enough ahead (a few microseconds) for the ring to
+reach the commit. While it is armed, a header accepted
 with a timestamp at or after T (a timestamp equal to T included) gets the
 shadow epoch, and an earlier one the active epoch, whichever port it came
 from and whatever its slot. Once ``time_ns`` has reached T and no header with
