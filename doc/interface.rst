@@ -448,7 +448,9 @@ a timestamp before T is waiting or being captured on either port, the shadow
 epoch becomes the active one. After L more cycles no header of the old epoch
 is left. The block then copies the new active view into the shadow view in
 every table in one cycle, moves each stash entry into a free way of its
-buckets where one exists, and gives the commit's completion. Each packet
+buckets where one exists, and gives the commit's completion. The move-back
+takes the stash entries in index order, and places each in the lowest free way
+of its table-0 bucket, else of its table-1 bucket. Each packet
 therefore sees all of the old rule set or all of the new one.
 
 A delete frees its place only at the next commit's copy. An insert retried
