@@ -486,11 +486,13 @@ frame ends.
 
 The 1,024 meters are RFC 2698 two-rate three-color meters, color-blind or
 color-aware. The pre-color in color-aware mode comes from the header's DSCP
-through the DSCP color table. Each bucket is refilled by its rate times the
-elapsed time since the meter's last update, with the elapsed time clamped to
-that bucket's own fill time (burst size divided by rate) before the multiply,
-so a long idle period fills both buckets and conforming traffic keeps its
-tokens. A timestamp behind the meter's time by up to 1,000 ns refills nothing
+through the DSCP color table, indexed by the outer DSCP. Tokens are kept in
+bytes with 24 fraction bits. Each bucket is refilled by its rate times the
+elapsed time since the meter's last update, with the elapsed time saturated at
+2^40 - 1 ns, and is then capped at its own burst size. This equals clamping
+the elapsed time to each bucket's own fill time, so a long idle period fills
+both buckets and conforming traffic keeps its committed tokens. The packet is
+charged its length in bytes. A timestamp behind the meter's time by up to 1,000 ns refills nothing
 and keeps the meter's time. A timestamp behind by more than that refills
 nothing and takes the new time, so a backward step of the PTP clock does not
 stop the refill. A red packet is dropped when the meter is configured to drop
