@@ -1,0 +1,168 @@
+// Counters and meters
+
+`include "dfc_defs.vh"
+
+module dfc_cntmtr #(
+    parameter DIRECTION = 0,
+    parameter BANKS     = 4,
+    parameter COUNTERS  = 4096,
+    parameter METERS    = 1024
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [`DFC_TIME_W-1:0] time_ns,
+
+    input wire                   in_valid,
+    input wire                   in_upd,
+    input wire [`DFC_META_W-1:0] in_meta,
+    input wire [  `DFC_LS_W-1:0] in_ls,
+    input wire [  `DFC_HV_W-1:0] in_hv,
+    input wire [          127:0] dscp_color,
+
+    output wire [1:0] out_color,
+    output wire       out_meter_drop,
+
+    input  wire                       upd_valid,
+    input  wire [     `DFC_TGT_W-1:0] upd_target,
+    input  wire [                1:0] upd_stage,
+    input  wire [  `DFC_UPD_OP_W-1:0] upd_op,
+    input  wire [`DFC_UPD_ADDR_W-1:0] upd_addr,
+    input  wire [                1:0] upd_vis_we,
+    input  wire [                1:0] upd_vis_val,
+    input  wire [`DFC_UPD_MASK_W-1:0] upd_mask,
+    input  wire [`DFC_UPD_DATA_W-1:0] upd_data,
+    output wire                       upd_ready,
+    output wire                       upd_rsp_valid,
+    output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
+);
+
+  localparam INDEX_W = $clog2(COUNTERS);
+  localparam METER_W = $clog2(METERS);
+  localparam BANK_W = 2;
+  localparam LEN_W = `DFC_LEN_W;
+  localparam COUNT_W = 64;
+  localparam RSP_USED_W = 2 * COUNT_W;
+
+  // Update ops of this target
+  localparam [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
+  localparam [`DFC_UPD_OP_W-1:0] UOP_MTR_WRITE = 4'd1;
+
+  // Update fields
+  localparam UPD_CNT_BANK = 12;
+  localparam UPD_CNT_CLEAR = 0;
+  localparam UPD_MTR_CIR = 0;
+  localparam UPD_MTR_PIR = 32;
+  localparam UPD_MTR_CBS = 64;
+  localparam UPD_MTR_PBS = 96;
+  localparam UPD_MTR_AWARE = 128;
+  localparam UPD_MTR_DROP = 129;
+  localparam UPD_MTR_ENABLE = 130;
+
+  // Outer DSCP, the top six bits of the TOS byte
+  localparam DSCP_BIT = 8 * (`DFC_HV_OUTER + `DFC_L_TOS) + 2;
+
+  wire                     header;
+  wire                     cnt_read;
+  wire                     mtr_write;
+  wire    [    BANK_W-1:0] read_bank;
+  wire    [           5:0] dscp;
+  wire    [           1:0] pre_color;
+  wire    [     BANKS-1:0] bank_rsp_valid;
+  wire    [   COUNT_W-1:0] bank_packets   [0:BANKS-1];
+  wire    [   COUNT_W-1:0] bank_bytes     [0:BANKS-1];
+  reg     [RSP_USED_W-1:0] rsp_data;
+
+  integer                  b;
+  genvar g;
+
+  // Take a request while the update marker is at the input
+  assign upd_ready = upd_valid && (upd_target == `DFC_TGT_CNTMTR) && in_upd;
+  assign cnt_read = upd_ready && (upd_op == UOP_CNT_READ);
+  assign mtr_write = upd_ready && (upd_op == UOP_MTR_WRITE);
+  assign read_bank = upd_addr[UPD_CNT_BANK+:BANK_W];
+
+  // Frame-error headers touch no counter or meter
+  assign header = in_valid && !in_meta[`DFC_META_FRAME_ERR];
+
+  // Counter banks
+  for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+    dfc_counter_bank #(
+        .COUNTERS(COUNTERS)
+    ) u_bank (
+        .clk(clk),
+        .rst(rst),
+        .in_count(header && in_ls[`DFC_LS_CNT_V+g]),
+        .in_read(cnt_read && (read_bank == g)),
+        .in_clear(upd_data[UPD_CNT_CLEAR]),
+        .in_index   (cnt_read ? upd_addr[INDEX_W-1:0] :
+            in_ls[`DFC_LS_CNT+`DFC_LS_CNT_IDX_W*g+:INDEX_W]),
+        .in_len(in_meta[`DFC_META_LEN+:LEN_W]),
+        .rsp_valid(bank_rsp_valid[g]),
+        .rsp_packets(bank_packets[g]),
+        .rsp_bytes(bank_bytes[g])
+    );
+  end
+
+  // One read is in flight at a time, so the responses are ORed
+  always @* begin
+    rsp_data = {RSP_USED_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (bank_rsp_valid[b]) begin
+        rsp_data = rsp_data | {bank_bytes[b], bank_packets[b]};
+      end
+    end
+  end
+
+  assign upd_rsp_valid = |bank_rsp_valid;
+  assign upd_rsp_data = {{(`DFC_UPD_RSP_W - RSP_USED_W) {1'b0}}, rsp_data};
+
+  // Pre-color of the outer DSCP
+  assign dscp = in_hv[DSCP_BIT+:6];
+  assign pre_color = dscp_color[2*dscp+:2];
+
+  // Meters
+  dfc_meter #(
+      .METERS(METERS)
+  ) u_meter (
+      .clk         (clk),
+      .rst         (rst),
+      .time_ns     (time_ns),
+      .in_valid    (header && in_ls[`DFC_LS_MTR_V]),
+      .in_meter    (in_ls[`DFC_LS_MTR+:METER_W]),
+      .in_ts       (in_meta[`DFC_META_TS+:`DFC_TIME_W]),
+      .in_len      (in_meta[`DFC_META_LEN+:LEN_W]),
+      .in_pre_color(pre_color),
+      .cfg_valid   (mtr_write),
+      .cfg_meter   (upd_addr[METER_W-1:0]),
+      .cfg_cir     (upd_data[UPD_MTR_CIR+:32]),
+      .cfg_pir     (upd_data[UPD_MTR_PIR+:32]),
+      .cfg_cbs     (upd_data[UPD_MTR_CBS+:32]),
+      .cfg_pbs     (upd_data[UPD_MTR_PBS+:32]),
+      .cfg_aware   (upd_data[UPD_MTR_AWARE]),
+      .cfg_drop_red(upd_data[UPD_MTR_DROP]),
+      .cfg_enable  (upd_data[UPD_MTR_ENABLE]),
+      .out_color   (out_color),
+      .out_drop    (out_meter_drop)
+  );
+
+  // Bits this unit never reads
+  wire unused_bits = &{
+    1'b0,
+    DIRECTION[0],
+    upd_stage,
+    upd_vis_we,
+    upd_vis_val,
+    upd_mask,
+    upd_data[`DFC_UPD_DATA_W-1:UPD_MTR_ENABLE+1],
+    upd_addr[`DFC_UPD_ADDR_W-1:UPD_CNT_BANK+BANK_W],
+    in_meta[`DFC_META_W-1:`DFC_META_LEN+LEN_W],
+    in_meta[`DFC_META_LEN-1:`DFC_META_FRAME_ERR+1],
+    in_meta[`DFC_META_TS-1:0],
+    in_ls[`DFC_LS_MTR_V-1:0],
+    in_ls[`DFC_LS_CNT_V-1:`DFC_LS_MTR+METER_W],
+    in_hv[`DFC_HV_W-1:DSCP_BIT+6],
+    in_hv[DSCP_BIT-1:0]
+  };
+
+endmodule

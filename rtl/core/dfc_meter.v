@@ -1,0 +1,397 @@
+// Two-rate three-color meters
+
+`include "dfc_defs.vh"
+
+module dfc_meter #(
+    parameter METERS = 1024
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [`DFC_TIME_W-1:0] time_ns,
+
+    input wire                      in_valid,
+    input wire [$clog2(METERS)-1:0] in_meter,
+    input wire [   `DFC_TIME_W-1:0] in_ts,
+    input wire [    `DFC_LEN_W-1:0] in_len,
+    input wire [               1:0] in_pre_color,
+
+    input wire                      cfg_valid,
+    input wire [$clog2(METERS)-1:0] cfg_meter,
+    input wire [              31:0] cfg_cir,
+    input wire [              31:0] cfg_pir,
+    input wire [              31:0] cfg_cbs,
+    input wire [              31:0] cfg_pbs,
+    input wire                      cfg_aware,
+    input wire                      cfg_drop_red,
+    input wire                      cfg_enable,
+
+    output wire [1:0] out_color,
+    output wire       out_drop
+);
+
+  localparam METER_W = $clog2(METERS);
+  localparam TIME_W = `DFC_TIME_W;
+  localparam LEN_W = `DFC_LEN_W;
+  localparam RATE_W = 32;
+  localparam BURST_W = 32;
+  localparam FRAC_W = 24;
+  localparam TOK_W = BURST_W + FRAC_W;
+  localparam ELAPSED_W = 40;
+  localparam REFILL_W = TOK_W + 1;
+  localparam SKEW_NS = 1000;
+
+  // Configuration word
+  localparam CFG_CIR = 0;
+  localparam CFG_PIR = 32;
+  localparam CFG_CBS = 64;
+  localparam CFG_PBS = 96;
+  localparam CFG_AWARE = 128;
+  localparam CFG_DROP = 129;
+  localparam CFG_W = 130;
+
+  // State word
+  localparam ST_TC = 0;
+  localparam ST_TP = TOK_W;
+  localparam ST_LAST = 2 * TOK_W;
+  localparam ST_W = 2 * TOK_W + TIME_W;
+
+  // Pre-colors from the DSCP table
+  localparam [1:0] PRE_YELLOW = 2'd1;
+  localparam [1:0] PRE_RED = 2'd2;
+
+  // Pipeline stages: state read at 0, time step at 2, product at 3 and 4,
+  // differences at 5, token step at 6, write back at 7. Stages up to 12
+  // are kept so that every write the read missed can be forwarded.
+  localparam WRITE_STAGE = 7;
+  localparam TIME_STAGE = 2;
+  localparam TOKEN_STAGE = 6;
+  localparam LAST_STAGE = TOKEN_STAGE + WRITE_STAGE - 1;
+  localparam TIME_FWD_LAST = TIME_STAGE + WRITE_STAGE - 1;
+
+  // Per-stage marks and fields
+  reg     [ LAST_STAGE:1] charge_reg;
+  reg     [ LAST_STAGE:1] init_reg;
+  wire    [ LAST_STAGE:1] active;
+  reg     [  METER_W-1:0] meter_reg              [              1:LAST_STAGE];
+  reg     [   TIME_W-1:0] ts_reg                 [              1:TIME_STAGE];
+  reg     [   TIME_W-1:0] last_reg               [TIME_STAGE+1:TIME_FWD_LAST];
+  reg     [    LEN_W-1:0] len_reg                [             1:TOKEN_STAGE];
+  reg     [          1:0] pre_reg                [             1:TOKEN_STAGE];
+  reg     [    CFG_W-1:0] cfg_reg                [             2:TOKEN_STAGE];
+  reg     [    TOK_W-1:0] tc_ram_reg             [           2:TOKEN_STAGE-1];
+  reg     [    TOK_W-1:0] tp_ram_reg             [           2:TOKEN_STAGE-1];
+  reg     [    TOK_W-1:0] tc_reg                 [    WRITE_STAGE:LAST_STAGE];
+  reg     [    TOK_W-1:0] tp_reg                 [    WRITE_STAGE:LAST_STAGE];
+
+  // Configuration and state RAMs
+  reg     [   METERS-1:0] enabled_reg;
+  reg     [    CFG_W-1:0] init_cfg_1_reg;
+  wire                    cfg_ram_en;
+  wire    [  METER_W-1:0] cfg_ram_addr;
+  wire    [    CFG_W-1:0] cfg_ram_wdata;
+  wire    [    CFG_W-1:0] cfg_ram_rdata;
+  wire                    state_ren;
+  wire    [     ST_W-1:0] state_rdata;
+  wire    [     ST_W-1:0] state_wdata;
+
+  // Stage 1
+  wire    [    CFG_W-1:0] cfg_1;
+  reg     [   TIME_W-1:0] base_last_1;
+  wire                    prev_time_match_1;
+
+  // Stage 2
+  reg     [   TIME_W-1:0] base_last_2_reg;
+  reg                     prev_time_match_2_reg;
+  reg     [     TIME_W:0] ts_ahead_2_reg;
+  wire    [   TIME_W-1:0] last_old_2;
+  wire    [     TIME_W:0] since_last_2;
+  wire    [     TIME_W:0] since_skew_2;
+  wire                    behind_2;
+  wire                    keep_last_2;
+  wire    [ELAPSED_W-1:0] elapsed_2;
+  reg     [ELAPSED_W-1:0] elapsed_3_reg;
+
+  // Stages 5 and 6
+  wire    [ REFILL_W-1:0] refill_c_5;
+  wire    [ REFILL_W-1:0] refill_p_5;
+  reg     [    TOK_W-1:0] base_tc_5;
+  reg     [    TOK_W-1:0] base_tp_5;
+  wire                    prev_token_match_5;
+  reg     [    TOK_W-1:0] base_tc_6_reg;
+  reg     [    TOK_W-1:0] base_tp_6_reg;
+  reg                     prev_token_match_6_reg;
+  wire    [    TOK_W-1:0] tc_old_6;
+  wire    [    TOK_W-1:0] tp_old_6;
+  wire    [    TOK_W-1:0] tc_filled_6;
+  wire    [    TOK_W-1:0] tp_filled_6;
+  wire    [    TOK_W-1:0] tc_charged_6;
+  wire    [    TOK_W-1:0] tp_charged_6;
+  wire    [    TOK_W-1:0] tc_full_6;
+  wire    [    TOK_W-1:0] tp_full_6;
+  wire                    tc_enough_6;
+  wire                    tp_enough_6;
+  wire    [          1:0] pre_6;
+  reg     [          1:0] color_6;
+  reg     [    TOK_W-1:0] tc_new_6;
+  reg     [    TOK_W-1:0] tp_new_6;
+
+  // Stage 7 outputs
+  reg     [          1:0] color_7_reg;
+  reg                     drop_7_reg;
+
+  integer                 k;
+
+  // A charge is a header on an enabled meter; an init is a configuration
+  assign active = charge_reg | init_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      charge_reg <= {LAST_STAGE{1'b0}};
+      init_reg   <= {LAST_STAGE{1'b0}};
+    end else begin
+      charge_reg <= {charge_reg[LAST_STAGE-1:1], in_valid && enabled_reg[in_meter]};
+      init_reg   <= {init_reg[LAST_STAGE-1:1], cfg_valid};
+    end
+  end
+
+  // Shift the fields
+  always @(posedge clk) begin
+    meter_reg[1] <= cfg_valid ? cfg_meter : in_meter;
+    ts_reg[1]    <= cfg_valid ? time_ns : in_ts;
+    len_reg[1]   <= in_len;
+    pre_reg[1]   <= in_pre_color;
+    for (k = 2; k <= LAST_STAGE; k = k + 1) begin
+      meter_reg[k] <= meter_reg[k-1];
+    end
+    for (k = 2; k <= TIME_STAGE; k = k + 1) begin
+      ts_reg[k] <= ts_reg[k-1];
+    end
+    for (k = 2; k <= TOKEN_STAGE; k = k + 1) begin
+      len_reg[k] <= len_reg[k-1];
+      pre_reg[k] <= pre_reg[k-1];
+    end
+    cfg_reg[2] <= cfg_1;
+    for (k = 3; k <= TOKEN_STAGE; k = k + 1) begin
+      cfg_reg[k] <= cfg_reg[k-1];
+    end
+    tc_ram_reg[2] <= state_rdata[ST_TC+:TOK_W];
+    tp_ram_reg[2] <= state_rdata[ST_TP+:TOK_W];
+    for (k = 3; k < TOKEN_STAGE; k = k + 1) begin
+      tc_ram_reg[k] <= tc_ram_reg[k-1];
+      tp_ram_reg[k] <= tp_ram_reg[k-1];
+    end
+    last_reg[TIME_STAGE+1] <= keep_last_2 ? last_old_2 : ts_reg[TIME_STAGE];
+    for (k = TIME_STAGE + 2; k <= TIME_FWD_LAST; k = k + 1) begin
+      last_reg[k] <= last_reg[k-1];
+    end
+    tc_reg[WRITE_STAGE] <= tc_new_6;
+    tp_reg[WRITE_STAGE] <= tp_new_6;
+    for (k = WRITE_STAGE + 1; k <= LAST_STAGE; k = k + 1) begin
+      tc_reg[k] <= tc_reg[k-1];
+      tp_reg[k] <= tp_reg[k-1];
+    end
+  end
+
+  // Enable flags, cleared by reset so that no RAM sweep is needed
+  always @(posedge clk) begin
+    if (rst) begin
+      enabled_reg <= {METERS{1'b0}};
+    end else if (cfg_valid) begin
+      enabled_reg[cfg_meter] <= cfg_enable;
+    end
+  end
+
+  // Configuration: written in update slots, read in lookup slots
+  assign cfg_ram_en = in_valid || cfg_valid;
+  assign cfg_ram_addr = cfg_valid ? cfg_meter : in_meter;
+  assign cfg_ram_wdata = {cfg_drop_red, cfg_aware, cfg_pbs, cfg_cbs, cfg_pir, cfg_cir};
+
+  dfc_ram_sp #(
+      .DEPTH(METERS),
+      .WIDTH(CFG_W)
+  ) u_cfg_ram (
+      .clk  (clk),
+      .en   (cfg_ram_en),
+      .we   (cfg_valid),
+      .addr (cfg_ram_addr),
+      .wdata(cfg_ram_wdata),
+      .wmask({CFG_W{1'b1}}),
+      .rdata(cfg_ram_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (cfg_valid) begin
+      init_cfg_1_reg <= cfg_ram_wdata;
+    end
+  end
+
+  // State: skip the read when stage 7 writes the same meter, it is forwarded
+  assign state_ren   = in_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == in_meter));
+  assign state_wdata = {last_reg[WRITE_STAGE], tp_reg[WRITE_STAGE], tc_reg[WRITE_STAGE]};
+
+  dfc_ram_1r1w #(
+      .DEPTH(METERS),
+      .WIDTH(ST_W)
+  ) u_state_ram (
+      .clk  (clk),
+      .ren  (state_ren),
+      .raddr(in_meter),
+      .rdata(state_rdata),
+      .wen  (active[WRITE_STAGE]),
+      .waddr(meter_reg[WRITE_STAGE]),
+      .wdata(state_wdata)
+  );
+
+  // Stage 1: configuration, and the newest time of the meter in flight
+  assign cfg_1 = init_reg[1] ? init_cfg_1_reg : cfg_ram_rdata;
+  assign prev_time_match_1 = active[TIME_STAGE] && (meter_reg[TIME_STAGE] == meter_reg[1]);
+
+  always @* begin
+    base_last_1 = state_rdata[ST_LAST+:TIME_W];
+    for (k = TIME_FWD_LAST; k > TIME_STAGE; k = k - 1) begin
+      if (active[k] && (meter_reg[k] == meter_reg[1])) begin
+        base_last_1 = last_reg[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    base_last_2_reg       <= base_last_1;
+    prev_time_match_2_reg <= prev_time_match_1;
+    ts_ahead_2_reg        <= {1'b0, ts_reg[1]} + SKEW_NS;
+  end
+
+  // Stage 2: elapsed time and the new meter time
+  assign last_old_2 = prev_time_match_2_reg ? last_reg[TIME_STAGE+1] : base_last_2_reg;
+  assign since_last_2 = {1'b0, ts_reg[TIME_STAGE]} - {1'b0, last_old_2};
+  assign since_skew_2 = ts_ahead_2_reg - {1'b0, last_old_2};
+  assign behind_2 = since_last_2[TIME_W];
+  assign keep_last_2 = behind_2 && !since_skew_2[TIME_W] && !init_reg[TIME_STAGE];
+  assign elapsed_2 = behind_2 ? {ELAPSED_W{1'b0}} :
+      (|since_last_2[TIME_W-1:ELAPSED_W]) ? {ELAPSED_W{1'b1}} : since_last_2[ELAPSED_W-1:0];
+
+  always @(posedge clk) begin
+    elapsed_3_reg <= elapsed_2;
+  end
+
+  // Stages 3 and 4: refill products
+  dfc_meter_refill #(
+      .RATE_W   (RATE_W),
+      .ELAPSED_W(ELAPSED_W),
+      .REFILL_W (REFILL_W)
+  ) u_refill_c (
+      .clk    (clk),
+      .rate   (cfg_reg[3][CFG_CIR+:RATE_W]),
+      .elapsed(elapsed_3_reg),
+      .refill (refill_c_5)
+  );
+
+  dfc_meter_refill #(
+      .RATE_W   (RATE_W),
+      .ELAPSED_W(ELAPSED_W),
+      .REFILL_W (REFILL_W)
+  ) u_refill_p (
+      .clk    (clk),
+      .rate   (cfg_reg[3][CFG_PIR+:RATE_W]),
+      .elapsed(elapsed_3_reg),
+      .refill (refill_p_5)
+  );
+
+  // Stage 5: the newest tokens of the meter in flight
+  assign prev_token_match_5 = active[TOKEN_STAGE] &&
+      (meter_reg[TOKEN_STAGE] == meter_reg[TOKEN_STAGE-1]);
+
+  always @* begin
+    base_tc_5 = tc_ram_reg[TOKEN_STAGE-1];
+    base_tp_5 = tp_ram_reg[TOKEN_STAGE-1];
+    for (k = LAST_STAGE; k > TOKEN_STAGE; k = k - 1) begin
+      if (active[k] && (meter_reg[k] == meter_reg[TOKEN_STAGE-1])) begin
+        base_tc_5 = tc_reg[k];
+        base_tp_5 = tp_reg[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    base_tc_6_reg          <= base_tc_5;
+    base_tp_6_reg          <= base_tp_5;
+    prev_token_match_6_reg <= prev_token_match_5;
+  end
+
+  // Stages 5 and 6: one bucket step each
+  assign tc_old_6 = prev_token_match_6_reg ? tc_reg[WRITE_STAGE] : base_tc_6_reg;
+  assign tp_old_6 = prev_token_match_6_reg ? tp_reg[WRITE_STAGE] : base_tp_6_reg;
+
+  dfc_meter_bucket #(
+      .BURST_W (BURST_W),
+      .LEN_W   (LEN_W),
+      .FRAC_W  (FRAC_W),
+      .REFILL_W(REFILL_W)
+  ) u_committed (
+      .clk    (clk),
+      .refill (refill_c_5),
+      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
+      .len    (len_reg[TOKEN_STAGE-1]),
+      .tokens (tc_old_6),
+      .filled (tc_filled_6),
+      .charged(tc_charged_6),
+      .enough (tc_enough_6),
+      .full   (tc_full_6)
+  );
+
+  dfc_meter_bucket #(
+      .BURST_W (BURST_W),
+      .LEN_W   (LEN_W),
+      .FRAC_W  (FRAC_W),
+      .REFILL_W(REFILL_W)
+  ) u_peak (
+      .clk    (clk),
+      .refill (refill_p_5),
+      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
+      .len    (len_reg[TOKEN_STAGE-1]),
+      .tokens (tp_old_6),
+      .filled (tp_filled_6),
+      .charged(tp_charged_6),
+      .enough (tp_enough_6),
+      .full   (tp_full_6)
+  );
+
+  // Stage 6: color and new tokens
+  assign pre_6 = cfg_reg[TOKEN_STAGE][CFG_AWARE] ? pre_reg[TOKEN_STAGE] : 2'd0;
+
+  always @* begin
+    if (init_reg[TOKEN_STAGE]) begin
+      color_6  = `DFC_COLOR_NONE;
+      tc_new_6 = tc_full_6;
+      tp_new_6 = tp_full_6;
+    end else if ((pre_6 == PRE_RED) || !tp_enough_6) begin
+      color_6  = `DFC_COLOR_RED;
+      tc_new_6 = tc_filled_6;
+      tp_new_6 = tp_filled_6;
+    end else if ((pre_6 == PRE_YELLOW) || !tc_enough_6) begin
+      color_6  = `DFC_COLOR_YELLOW;
+      tc_new_6 = tc_filled_6;
+      tp_new_6 = tp_charged_6;
+    end else begin
+      color_6  = `DFC_COLOR_GREEN;
+      tc_new_6 = tc_charged_6;
+      tp_new_6 = tp_charged_6;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      color_7_reg <= `DFC_COLOR_NONE;
+      drop_7_reg  <= 1'b0;
+    end else begin
+      color_7_reg <= charge_reg[TOKEN_STAGE] ? color_6 : `DFC_COLOR_NONE;
+      drop_7_reg  <= charge_reg[TOKEN_STAGE] && (color_6 == `DFC_COLOR_RED) &&
+          cfg_reg[TOKEN_STAGE][CFG_DROP];
+    end
+  end
+
+  assign out_color = color_7_reg;
+  assign out_drop  = drop_7_reg;
+
+endmodule

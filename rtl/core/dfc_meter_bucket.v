@@ -1,0 +1,64 @@
+// Meter token bucket step
+
+module dfc_meter_bucket #(
+    parameter BURST_W  = 32,
+    parameter LEN_W    = 14,
+    parameter FRAC_W   = 24,
+    parameter REFILL_W = 57
+) (
+    input wire clk,
+
+    input wire [REFILL_W-1:0] refill,
+    input wire [ BURST_W-1:0] burst,
+    input wire [   LEN_W-1:0] len,
+
+    input  wire [BURST_W+FRAC_W-1:0] tokens,
+    output wire [BURST_W+FRAC_W-1:0] filled,
+    output wire [BURST_W+FRAC_W-1:0] charged,
+    output wire                      enough,
+    output wire [BURST_W+FRAC_W-1:0] full
+);
+
+  localparam TOK_W = BURST_W + FRAC_W;
+  localparam SUM_W = TOK_W + 3;
+
+  wire [SUM_W-1:0] cap;
+  wire [SUM_W-1:0] charge;
+  reg  [TOK_W-1:0] refill_reg;
+  reg  [SUM_W-1:0] refill_less_cap_reg;
+  reg  [SUM_W-1:0] refill_less_charge_reg;
+  reg  [SUM_W-1:0] cap_less_charge_reg;
+  reg  [TOK_W-1:0] cap_reg;
+  wire [SUM_W-1:0] tokens_wide;
+  wire [TOK_W-1:0] refilled;
+  wire [SUM_W-1:0] over_cap;
+  wire [SUM_W-1:0] after_charge;
+  wire             capped;
+
+  // Differences that do not depend on the tokens
+  assign cap = {{(SUM_W - TOK_W) {1'b0}}, burst, {FRAC_W{1'b0}}};
+  assign charge = {{(SUM_W - LEN_W - FRAC_W) {1'b0}}, len, {FRAC_W{1'b0}}};
+
+  always @(posedge clk) begin
+    refill_reg             <= refill[TOK_W-1:0];
+    refill_less_cap_reg    <= {{(SUM_W - REFILL_W) {1'b0}}, refill} - cap;
+    refill_less_charge_reg <= {{(SUM_W - REFILL_W) {1'b0}}, refill} - charge;
+    cap_less_charge_reg    <= cap - charge;
+    cap_reg                <= cap[TOK_W-1:0];
+  end
+
+  // Loop step: three adds in parallel, then a select by their signs. The
+  // plain sum is kept to the token width, because it is used only when it
+  // stays under the cap.
+  assign tokens_wide = {{(SUM_W - TOK_W) {1'b0}}, tokens};
+  assign refilled = tokens + refill_reg;
+  assign over_cap = tokens_wide + refill_less_cap_reg;
+  assign after_charge = tokens_wide + refill_less_charge_reg;
+  assign capped = !over_cap[SUM_W-1];
+
+  assign filled = capped ? cap_reg : refilled;
+  assign charged = capped ? cap_less_charge_reg[TOK_W-1:0] : after_charge[TOK_W-1:0];
+  assign enough = capped ? !cap_less_charge_reg[SUM_W-1] : !after_charge[SUM_W-1];
+  assign full = cap_reg;
+
+endmodule
