@@ -1,0 +1,133 @@
+// Counter and meter checker
+
+`include "dfc_defs.vh"
+
+module dfc_cntmtr_checker #(
+    parameter int TOK_W = 56
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic       in_valid,
+    input logic       in_upd,
+    input logic [1:0] out_color,
+    input logic       out_meter_drop,
+
+    input logic                      upd_valid,
+    input logic [    `DFC_TGT_W-1:0] upd_target,
+    input logic [ `DFC_UPD_OP_W-1:0] upd_op,
+    input logic                      upd_ready,
+    input logic                      upd_rsp_valid,
+    input logic [`DFC_UPD_RSP_W-1:0] upd_rsp_data,
+
+    input logic             token_step,
+    input logic [TOK_W-1:0] tc_new,
+    input logic [TOK_W-1:0] tp_new,
+    input logic [TOK_W-1:0] tc_full,
+    input logic [TOK_W-1:0] tp_full
+);
+
+  localparam int RSP_LAT = 4;
+  localparam int COLOR_LAT = `DFC_POST_LAT;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
+
+  int   failures = 0;
+  logic cnt_read;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  assign cnt_read = upd_ready && (upd_op == UOP_CNT_READ);
+
+  // Slot markers
+  header_upd_exclusive :
+  assert property (!(in_valid && in_upd))
+  else begin
+    failures++;
+    $error("%m: in_valid and in_upd set together");
+  end
+
+  // Update handshake
+  ready_only_at_marker :
+  assert property (upd_ready == (upd_valid && upd_target == `DFC_TGT_CNTMTR && in_upd))
+  else begin
+    failures++;
+    $error("%m: upd_ready %0b with valid %0b target %0d marker %0b", upd_ready, upd_valid,
+           upd_target, in_upd);
+  end
+
+  // Read responses
+  one_read_in_flight :
+  assert property (cnt_read |=> !cnt_read [* RSP_LAT])
+  else begin
+    failures++;
+    $error("%m: a counter read was taken while another was in flight");
+  end
+
+  read_gets_response :
+  assert property (cnt_read |-> ##RSP_LAT upd_rsp_valid)
+  else begin
+    failures++;
+    $error("%m: no response %0d cycles after a counter read", RSP_LAT);
+  end
+
+  response_follows_read :
+  assert property (upd_rsp_valid |-> $past(cnt_read, RSP_LAT))
+  else begin
+    failures++;
+    $error("%m: response without a counter read");
+  end
+
+  response_quiet :
+  assert property (!upd_rsp_valid |-> upd_rsp_data == '0)
+  else begin
+    failures++;
+    $error("%m: response data not zero between responses");
+  end
+
+  // Colors
+  drop_only_red :
+  assert property (out_meter_drop |-> out_color == `DFC_COLOR_RED)
+  else begin
+    failures++;
+    $error("%m: meter drop with color %0d", out_color);
+  end
+
+  color_only_for_header :
+  assert property (out_color != `DFC_COLOR_NONE |-> $past(in_valid, COLOR_LAT))
+  else begin
+    failures++;
+    $error("%m: color %0d without a header %0d cycles earlier", out_color, COLOR_LAT);
+  end
+
+  // Buckets never exceed their burst size
+  tokens_under_cap :
+  assert property (token_step |-> tc_new <= tc_full && tp_new <= tp_full)
+  else begin
+    failures++;
+    $error("%m: tokens over the burst size");
+  end
+
+endmodule
+
+bind dfc_cntmtr dfc_cntmtr_checker u_cntmtr_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .in_valid      (in_valid),
+    .in_upd        (in_upd),
+    .out_color     (out_color),
+    .out_meter_drop(out_meter_drop),
+    .upd_valid     (upd_valid),
+    .upd_target    (upd_target),
+    .upd_op        (upd_op),
+    .upd_ready     (upd_ready),
+    .upd_rsp_valid (upd_rsp_valid),
+    .upd_rsp_data  (upd_rsp_data),
+    .token_step    (u_meter.active[u_meter.TOKEN_STAGE]),
+    .tc_new        (u_meter.tc_new_6),
+    .tp_new        (u_meter.tp_new_6),
+    .tc_full       (u_meter.tc_full_6),
+    .tp_full       (u_meter.tp_full_6)
+);

@@ -1,0 +1,843 @@
+// Counter and meter unit testbench
+
+`include "dfc_defs.vh"
+
+module tb_cntmtr;
+
+  localparam int BANKS = 4;
+  localparam int COUNTERS = 4096;
+  localparam int METERS = 1024;
+  localparam int COLOR_LAT = `DFC_POST_LAT;
+  localparam int SLOT_PERIOD = 16;
+  localparam int RSP_TIMEOUT = 40;
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam int FRAC_W = 24;
+  localparam longint unsigned SKEW_NS = 1000;
+  localparam logic [127:0] ELAPSED_MAX = (128'd1 << 40) - 1;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_MTR_WRITE = 4'd1;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_UNUSED = 4'd7;
+
+  // Fixed meters of the directed cases
+  localparam int M_SAME = 3;
+  localparam int M_A = 7;
+  localparam int M_B = 9;
+  localparam int M_AWARE = 30;
+  localparam int M_SLOW = 40;
+  localparam int M_STEP = 41;
+  localparam int M_SKEW = 42;
+  localparam int M_SAT = 43;
+  localparam int RANDOM_METERS = 16;
+
+  typedef logic [`DFC_META_W-1:0] meta_t;
+  typedef logic [`DFC_LS_W-1:0] ls_t;
+  typedef logic [`DFC_HV_W-1:0] hv_t;
+
+  typedef enum {
+    PH_SETUP,
+    PH_SAME,
+    PH_ABA,
+    PH_RANDOM,
+    PH_AWARE,
+    PH_SLOW,
+    PH_STEP,
+    PH_SKEW,
+    PH_SAT,
+    PH_SWEEP
+  } phase_t;
+
+  // DUT
+  logic                        clk = 1'b0;
+  logic                        rst;
+  logic  [               63:0] time_ns;
+  logic                        in_valid;
+  logic                        in_upd;
+  meta_t                       in_meta;
+  ls_t                         in_ls;
+  hv_t                         in_hv;
+  logic  [              127:0] dscp_color;
+  logic  [                1:0] out_color;
+  logic                        out_meter_drop;
+  logic                        upd_valid;
+  logic  [     `DFC_TGT_W-1:0] upd_target;
+  logic  [                1:0] upd_stage;
+  logic  [  `DFC_UPD_OP_W-1:0] upd_op;
+  logic  [`DFC_UPD_ADDR_W-1:0] upd_addr;
+  logic  [                1:0] upd_vis_we;
+  logic  [                1:0] upd_vis_val;
+  logic  [`DFC_UPD_MASK_W-1:0] upd_mask;
+  logic  [`DFC_UPD_DATA_W-1:0] upd_data;
+  logic                        upd_ready;
+  logic                        upd_rsp_valid;
+  logic  [ `DFC_UPD_RSP_W-1:0] upd_rsp_data;
+
+  dfc_cntmtr #(
+      .DIRECTION(0),
+      .BANKS    (BANKS),
+      .COUNTERS (COUNTERS),
+      .METERS   (METERS)
+  ) u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .time_ns       (time_ns),
+      .in_valid      (in_valid),
+      .in_upd        (in_upd),
+      .in_meta       (in_meta),
+      .in_ls         (in_ls),
+      .in_hv         (in_hv),
+      .dscp_color    (dscp_color),
+      .out_color     (out_color),
+      .out_meter_drop(out_meter_drop),
+      .upd_valid     (upd_valid),
+      .upd_target    (upd_target),
+      .upd_stage     (upd_stage),
+      .upd_op        (upd_op),
+      .upd_addr      (upd_addr),
+      .upd_vis_we    (upd_vis_we),
+      .upd_vis_val   (upd_vis_val),
+      .upd_mask      (upd_mask),
+      .upd_data      (upd_data),
+      .upd_ready     (upd_ready),
+      .upd_rsp_valid (upd_rsp_valid),
+      .upd_rsp_data  (upd_rsp_data)
+  );
+
+  always #5 clk = ~clk;
+
+  // Reference counters
+  longint unsigned model_packets[BANKS] [COUNTERS];
+  longint unsigned model_bytes  [BANKS] [COUNTERS];
+  bit              touched      [BANKS] [COUNTERS];
+  int              touched_list [    $];
+
+  // Reference meters, tokens in bytes with FRAC_W fraction bits
+  typedef struct {
+    bit           enabled;
+    bit           aware;
+    bit           drop_red;
+    logic [31:0]  cir;
+    logic [31:0]  pir;
+    logic [31:0]  cbs;
+    logic [31:0]  pbs;
+    logic [127:0] tc;
+    logic [127:0] tp;
+    logic [63:0]  last;
+  } meter_t;
+
+  meter_t model_meter[METERS];
+
+  // Header fields as the test draws them
+  typedef struct {
+    bit          valid;
+    bit          frame_err;
+    logic [13:0] len;
+    logic [63:0] ts;
+    bit          mtr_v;
+    logic [9:0]  mtr;
+    logic [3:0]  cnt_v;
+    logic [11:0] cnt[BANKS];
+    logic [5:0]  dscp;
+  } header_t;
+
+  // Engine requests
+  typedef struct {
+    logic [`DFC_TGT_W-1:0]    target;
+    logic [`DFC_UPD_OP_W-1:0] op;
+    logic [15:0]              addr;
+    logic [255:0]             data;
+  } request_t;
+
+  typedef struct {
+    logic [1:0] color;
+    bit         drop;
+    int         meter;
+  } expect_t;
+
+  request_t         requests                [$];
+  request_t         current;
+  bit               presenting = 1'b0;
+  bit               waiting = 1'b0;
+  logic     [127:0] rsp_expect;
+  int               rsp_deadline;
+  expect_t          expected                [int];
+
+  phase_t           phase;
+  int               cycle = 0;
+  int               slot_pos = 0;
+  int               first_pos = 0;
+  int               errors = 0;
+  int               headers = 0;
+  int               colors_checked = 0;
+  int               color_count             [4];
+  int               drops = 0;
+  int               reads_done = 0;
+  int               clears_done = 0;
+  int               configs_done = 0;
+  int               foreign_seen = 0;
+  int               resets = 0;
+  int               first_cycle_updates = 0;
+  int               phase_headers = 0;
+  int               slow_packets = 0;
+  int               slow_green = 0;
+  int               step_packets = 0;
+  int               step_green = 0;
+  int               sat_packets = 0;
+  int               skew_kept = 0;
+  int               aware_checked = 0;
+  bit               after_reset = 1'b0;
+  logic     [ 63:0] now_ns;
+  logic     [ 63:0] slow_ts;
+  logic     [ 63:0] step_ts;
+  logic     [ 63:0] sat_ts;
+  bit               step_done = 1'b0;
+  bit               dscp_change = 1'b0;
+
+  function automatic logic [31:0] rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // Fixed-point rate from bytes per ns times 1000
+  function automatic logic [31:0] rate_milli(longint unsigned milli);
+    return 32'((milli * (64'd1 << FRAC_W) + 500) / 1000);
+  endfunction
+
+  // Engine requests
+  function automatic void push_config(int m, logic [31:0] cir, logic [31:0] pir, logic [31:0] cbs,
+                                      logic [31:0] pbs, bit aware, bit drop_red, bit enable);
+    request_t r;
+    r.target = `DFC_TGT_CNTMTR;
+    r.op = UOP_MTR_WRITE;
+    r.addr = 16'(m);
+    r.data = '0;
+    r.data[31:0] = cir;
+    r.data[63:32] = pir;
+    r.data[95:64] = cbs;
+    r.data[127:96] = pbs;
+    r.data[128] = aware;
+    r.data[129] = drop_red;
+    r.data[130] = enable;
+    r.data[255:131] = {$urandom, $urandom, $urandom, $urandom};
+    requests.push_back(r);
+  endfunction
+
+  function automatic void push_read(int bank, int index, bit clear);
+    request_t r;
+    r.target = `DFC_TGT_CNTMTR;
+    r.op = UOP_CNT_READ;
+    r.addr = {2'($urandom), 2'(bank), 12'(index)};
+    r.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    r.data[0] = clear;
+    requests.push_back(r);
+  endfunction
+
+  function automatic void push_random_config(int m);
+    logic [31:0] cir = rate_milli(rand_range(2000, 16000));
+    logic [31:0] pir = cir + rate_milli(rand_range(0, 16000));
+    logic [31:0] cbs = rand_range(1500, 20000);
+    logic [31:0] pbs = cbs + rand_range(0, 20000);
+    push_config(m, cir, pir, cbs, pbs, $urandom % 2, $urandom % 2, ($urandom % 8) != 0);
+  endfunction
+
+  function automatic void push_touched_read();
+    int key;
+    if (touched_list.size() == 0) return;
+    key = touched_list[$urandom%touched_list.size()];
+    push_read(key / COUNTERS, key % COUNTERS, $urandom % 2);
+  endfunction
+
+  // Reference behaviour
+  function automatic void model_reset();
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        model_packets[b][i] = 0;
+        model_bytes[b][i]   = 0;
+      end
+    end
+    for (int m = 0; m < METERS; m++) model_meter[m].enabled = 1'b0;
+  endfunction
+
+  function automatic void model_config(request_t r, logic [63:0] at_ns);
+    int m = r.addr[9:0];
+    model_meter[m].enabled = r.data[130];
+    model_meter[m].aware = r.data[128];
+    model_meter[m].drop_red = r.data[129];
+    model_meter[m].cir = r.data[31:0];
+    model_meter[m].pir = r.data[63:32];
+    model_meter[m].cbs = r.data[95:64];
+    model_meter[m].pbs = r.data[127:96];
+    model_meter[m].tc = 128'(r.data[95:64]) << FRAC_W;
+    model_meter[m].tp = 128'(r.data[127:96]) << FRAC_W;
+    model_meter[m].last = at_ns;
+  endfunction
+
+  function automatic logic [127:0] model_read(request_t r);
+    int bank = r.addr[13:12];
+    int index = r.addr[11:0];
+    logic [127:0] value = {model_bytes[bank][index], model_packets[bank][index]};
+    if (r.data[0]) begin
+      model_packets[bank][index] = 0;
+      model_bytes[bank][index]   = 0;
+    end
+    return value;
+  endfunction
+
+  function automatic void model_count(header_t h);
+    for (int b = 0; b < BANKS; b++) begin
+      if (h.cnt_v[b]) begin
+        model_packets[b][h.cnt[b]] += 1;
+        model_bytes[b][h.cnt[b]] += h.len;
+        if (!touched[b][h.cnt[b]]) begin
+          touched[b][h.cnt[b]] = 1'b1;
+          touched_list.push_back(b * COUNTERS + h.cnt[b]);
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [1:0] model_color(header_t h, logic [1:0] pre, output bit drop);
+    meter_t         s = model_meter[h.mtr];
+    logic   [127:0] elapsed;
+    logic   [127:0] charge = 128'(h.len) << FRAC_W;
+    logic   [127:0] cap_c = 128'(s.cbs) << FRAC_W;
+    logic   [127:0] cap_p = 128'(s.pbs) << FRAC_W;
+    logic   [  1:0] color;
+    drop = 1'b0;
+    if (!h.mtr_v || !s.enabled) return `DFC_COLOR_NONE;
+
+    // Refill up to each bucket's own size
+    if (h.ts >= s.last) begin
+      elapsed = 128'(h.ts - s.last);
+      if (elapsed > ELAPSED_MAX) elapsed = ELAPSED_MAX;
+      s.tc = s.tc + 128'(s.cir) * elapsed;
+      s.tp = s.tp + 128'(s.pir) * elapsed;
+      if (s.tc > cap_c) s.tc = cap_c;
+      if (s.tp > cap_p) s.tp = cap_p;
+      s.last = h.ts;
+    end else if (s.last - h.ts > SKEW_NS) begin
+      s.last = h.ts;
+    end else begin
+      skew_kept++;
+    end
+
+    // Color blind, or aware of the DSCP pre-color (3 counts as green)
+    if (s.aware && pre == 2'd2) begin
+      color = `DFC_COLOR_RED;
+    end else if (s.tp < charge) begin
+      color = `DFC_COLOR_RED;
+    end else if ((s.aware && pre == 2'd1) || s.tc < charge) begin
+      color = `DFC_COLOR_YELLOW;
+      s.tp -= charge;
+    end else begin
+      color = `DFC_COLOR_GREEN;
+      s.tc -= charge;
+      s.tp -= charge;
+    end
+    if (s.aware) aware_checked++;
+    drop = (color == `DFC_COLOR_RED) && s.drop_red;
+    model_meter[h.mtr] = s;
+    return color;
+  endfunction
+
+  // Header drawing
+  function automatic logic [63:0] port_ts(int port);
+    logic [63:0] ts = now_ns - 64'd100;
+    if (port != 0) ts = ts - 64'(rand_range(0, 12));
+    return ts;
+  endfunction
+
+  function automatic header_t plain_header();
+    header_t h;
+    h.valid = 1'b1;
+    h.frame_err = 1'b0;
+    h.len = 14'(rand_range(60, 1518));
+    h.ts = port_ts(cycle % 2);
+    h.mtr_v = 1'b0;
+    h.mtr = 10'($urandom);
+    h.cnt_v = 4'b0;
+    for (int b = 0; b < BANKS; b++) h.cnt[b] = 12'($urandom);
+    h.dscp = 6'($urandom);
+    return h;
+  endfunction
+
+  function automatic header_t random_header();
+    header_t h = plain_header();
+    int      pick = $urandom % 100;
+    if (pick < 4) h.valid = 1'b0;
+    h.frame_err = ($urandom % 100) < 3;
+    h.mtr_v = ($urandom % 100) < 85;
+    h.mtr = (($urandom % 20) == 0) ? 10'(rand_range(64, METERS - 1)) :
+        10'($urandom % RANDOM_METERS);
+    for (int b = 0; b < BANKS; b++) begin
+      h.cnt_v[b] = ($urandom % 100) < 70;
+      h.cnt[b]   = (($urandom % 50) == 0) ? 12'($urandom) : 12'(200 + $urandom % 8);
+    end
+    return h;
+  endfunction
+
+  function automatic header_t draw_header();
+    header_t h = plain_header();
+    case (phase)
+      PH_SETUP:  h = random_header();
+      PH_SAME: begin
+        h.frame_err = ($urandom % 100) < 5;
+        h.mtr_v = 1'b1;
+        h.mtr = M_SAME;
+        h.cnt_v = 4'hf;
+        for (int b = 0; b < BANKS; b++) h.cnt[b] = 12'd5;
+      end
+      PH_ABA: begin
+        bit second = (phase_headers % 4000) >= 2000;
+        bit is_a = second ? (phase_headers % 2 == 0) : (phase_headers % 3 != 1);
+        h.mtr_v = 1'b1;
+        h.mtr   = is_a ? M_A : M_B;
+        h.cnt_v = 4'hf;
+        for (int b = 0; b < BANKS; b++) h.cnt[b] = is_a ? 12'd100 : 12'd101;
+      end
+      PH_RANDOM: h = random_header();
+      PH_AWARE: begin
+        h = random_header();
+        h.mtr = 10'(M_AWARE + $urandom % 4);
+      end
+      PH_SLOW: begin
+        h = random_header();
+        if (phase_headers % 4 == 0) begin
+          h.valid = 1'b1;
+          h.frame_err = 1'b0;
+          h.mtr_v = 1'b1;
+          h.mtr = M_SLOW;
+          h.len = 14'd1000;
+          h.ts = slow_ts;
+          slow_ts += 64'd1_000_000;
+        end else if (h.mtr == M_SLOW) begin
+          h.mtr_v = 1'b0;
+        end
+      end
+      PH_STEP: begin
+        h = random_header();
+        if (phase_headers % 4 == 0) begin
+          h.valid = 1'b1;
+          h.frame_err = 1'b0;
+          h.mtr_v = 1'b1;
+          h.mtr = M_STEP;
+          h.len = 14'd1500;
+          h.ts = step_ts;
+          if (!step_done && step_ts >= 64'd5_000_000_000) begin
+            step_done = 1'b1;
+            step_ts   = 64'd4_000_000_000;
+          end else if (step_done) begin
+            step_ts += 64'd10_000;
+          end else begin
+            step_ts += 64'd20;
+          end
+        end else if (h.mtr == M_STEP) begin
+          h.mtr_v = 1'b0;
+        end
+      end
+      PH_SKEW: begin
+        h.mtr_v = 1'b1;
+        h.mtr = M_SKEW;
+        h.cnt_v = 4'b0001;
+        h.cnt[0] = 12'd300;
+      end
+      PH_SAT: begin
+        h = random_header();
+        if (phase_headers % 2 == 0) begin
+          h.valid = 1'b1;
+          h.frame_err = 1'b0;
+          h.mtr_v = 1'b1;
+          h.mtr = M_SAT;
+          h.len = 14'd16383;
+          h.ts = sat_ts;
+          sat_ts += (sat_packets == 20) ? (64'd1 << 41) : 64'd1;
+          sat_packets++;
+        end else if (h.mtr == M_SAT) begin
+          h.mtr_v = 1'b0;
+        end
+      end
+      default:   h.valid = 1'b0;
+    endcase
+    return h;
+  endfunction
+
+  // Pack a header into the unit's inputs, every other bit random
+  task automatic drive_header(header_t h);
+    meta_t meta;
+    ls_t   ls;
+    hv_t   hv;
+    for (int w = 0; w < `DFC_META_W; w += 32) meta[w+:32] = $urandom;
+    for (int w = 0; w < `DFC_LS_W; w += 32) ls[w+:32] = $urandom;
+    for (int w = 0; w < `DFC_HV_W; w += 32) hv[w+:32] = $urandom;
+    meta[`DFC_META_TS+:64] = h.ts;
+    meta[`DFC_META_FRAME_ERR] = h.frame_err;
+    meta[`DFC_META_LEN+:`DFC_LEN_W] = h.len;
+    ls[`DFC_LS_MTR_V] = h.mtr_v;
+    ls[`DFC_LS_MTR+:`DFC_ACT_MTR_W] = h.mtr;
+    for (int b = 0; b < BANKS; b++) begin
+      ls[`DFC_LS_CNT_V+b] = h.cnt_v[b];
+      ls[`DFC_LS_CNT+`DFC_LS_CNT_IDX_W*b+:`DFC_LS_CNT_IDX_W] = h.cnt[b];
+    end
+    hv[8*(`DFC_HV_OUTER+`DFC_L_TOS)+:8] = {h.dscp, 2'($urandom)};
+    in_valid = h.valid;
+    in_meta  = meta;
+    in_ls    = ls;
+    in_hv    = hv;
+  endtask
+
+  // Compare what the unit shows in this cycle
+  task automatic check_outputs();
+    if (expected.exists(cycle)) begin
+      expect_t e = expected[cycle];
+      colors_checked++;
+      if (out_color !== e.color || out_meter_drop !== e.drop) begin
+        errors++;
+        $error("cycle %0d: meter %0d color %0d drop %0b, expected color %0d drop %0b", cycle,
+               e.meter, out_color, out_meter_drop, e.color, e.drop);
+      end
+      expected.delete(cycle);
+    end
+
+    if (upd_rsp_valid) begin
+      if (!waiting) begin
+        errors++;
+        $error("cycle %0d: response with no counter read pending", cycle);
+      end else if (upd_rsp_data !== {{(`DFC_UPD_RSP_W - 128) {1'b0}}, rsp_expect}) begin
+        errors++;
+        $error("cycle %0d: counter read gave packets %0d bytes %0d, expected %0d and %0d", cycle,
+               upd_rsp_data[63:0], upd_rsp_data[127:64], rsp_expect[63:0], rsp_expect[127:64]);
+      end
+      waiting = 1'b0;
+    end else if (waiting && cycle > rsp_deadline) begin
+      errors++;
+      $error("cycle %0d: no response to a counter read", cycle);
+      waiting = 1'b0;
+    end
+  endtask
+
+  // One cycle: check, drive, then apply the transfers to the model
+  task automatic tick(bit reset_now);
+    header_t       h;
+    bit            marker;
+    logic    [1:0] pre;
+    bit            drop;
+    expect_t       e;
+
+    @(negedge clk);
+    cycle++;
+    now_ns += 64'd3;
+    check_outputs();
+
+    rst = reset_now;
+    time_ns = now_ns;
+    if (reset_now) begin
+      model_reset();
+      expected.delete();
+      requests.delete();
+      presenting = 1'b0;
+      waiting = 1'b0;
+      slot_pos = first_pos;
+      in_valid = 1'b0;
+      in_upd = 1'b0;
+      upd_valid = 1'b0;
+      after_reset = 1'b1;
+      return;
+    end
+
+    marker = (slot_pos % SLOT_PERIOD) == SLOT_PERIOD - 1;
+    slot_pos++;
+    in_upd = marker;
+    if (marker) begin
+      h = plain_header();
+      h.valid = 1'b0;
+    end else begin
+      h = draw_header();
+    end
+    if (dscp_change) begin
+      for (int d = 0; d < 64; d++) dscp_color[2*d+:2] = 2'($urandom);
+      dscp_change = 1'b0;
+    end
+    drive_header(h);
+
+    // Engine: one request at a time, held until taken
+    if (!presenting && !waiting && requests.size() > 0) begin
+      current = requests.pop_front();
+      presenting = 1'b1;
+    end
+    upd_valid = presenting;
+    if (presenting) begin
+      upd_target = current.target;
+      upd_op = current.op;
+      upd_addr = current.addr;
+      upd_data = '0;
+      upd_data[255:0] = current.data;
+    end else begin
+      for (int w = 0; w < 256; w += 32) upd_data[w+:32] = $urandom;
+      upd_target = `DFC_TGT_W'($urandom);
+      upd_op = `DFC_UPD_OP_W'($urandom);
+      upd_addr = `DFC_UPD_ADDR_W'($urandom);
+    end
+    upd_stage = 2'($urandom);
+    upd_vis_we = 2'($urandom);
+    upd_vis_val = 2'($urandom);
+    upd_mask = {$urandom, $urandom};
+
+    #1;
+    if (upd_ready !== (presenting && marker && current.target == `DFC_TGT_CNTMTR)) begin
+      errors++;
+      $error("cycle %0d: upd_ready %0b with marker %0b", cycle, upd_ready, marker);
+    end
+
+    // Transfers in this cycle, in slot order
+    if (presenting && marker) begin
+      if (after_reset) first_cycle_updates++;
+      if (current.target != `DFC_TGT_CNTMTR) begin
+        foreign_seen++;
+      end else if (current.op == UOP_MTR_WRITE) begin
+        model_config(current, now_ns);
+        configs_done++;
+      end else if (current.op == UOP_CNT_READ) begin
+        rsp_expect = model_read(current);
+        rsp_deadline = cycle + RSP_TIMEOUT;
+        waiting = 1'b1;
+        reads_done++;
+        if (current.data[0]) clears_done++;
+      end
+      presenting = 1'b0;
+    end
+    after_reset = 1'b0;
+
+    if (h.valid) begin
+      headers++;
+      phase_headers++;
+      pre = dscp_color[2*h.dscp+:2];
+      if (!h.frame_err) model_count(h);
+      e.color = h.frame_err ? `DFC_COLOR_NONE : model_color(h, pre, drop);
+      e.drop = h.frame_err ? 1'b0 : drop;
+      e.meter = h.mtr_v ? int'(h.mtr) : -1;
+      expected[cycle+COLOR_LAT] = e;
+      color_count[e.color]++;
+      if (e.drop) drops++;
+      if (h.mtr_v && h.mtr == M_SLOW && phase == PH_SLOW && !h.frame_err) begin
+        slow_packets++;
+        if (e.color == `DFC_COLOR_GREEN) slow_green++;
+      end
+      if (h.mtr_v && h.mtr == M_STEP && phase == PH_STEP && h.ts < 64'd4_500_000_000) begin
+        step_packets++;
+        if (e.color == `DFC_COLOR_GREEN) step_green++;
+      end
+    end
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) tick(1'b0);
+  endtask
+
+  task automatic drain_requests();
+    while (requests.size() > 0 || presenting || waiting) tick(1'b0);
+  endtask
+
+  task automatic start_phase(phase_t p, string name);
+    phase = p;
+    phase_headers = 0;
+    $display("[%0d] phase %s: %0d headers, %0d colors checked, %0d reads, %0d errors so far",
+             cycle, name, headers, colors_checked, reads_done, errors);
+  endtask
+
+  task automatic reset_for(int cycles);
+    resets++;
+    repeat (cycles) tick(1'b1);
+  endtask
+
+  // Configure the fixed meters and the random set
+  task automatic configure_all();
+    for (int m = 0; m < RANDOM_METERS; m++) push_random_config(m);
+    push_config(M_SAME, rate_milli(100_000), rate_milli(250_000), 5000, 20000, 0, 1, 1);
+    push_config(M_A, rate_milli(40_000), rate_milli(120_000), 3000, 9000, 0, 0, 1);
+    push_config(M_B, rate_milli(90_000), rate_milli(200_000), 6000, 12000, 1, 1, 1);
+    for (int m = M_AWARE; m < M_AWARE + 4; m++) begin
+      push_config(m, rate_milli(rand_range(2000, 8000)), rate_milli(rand_range(8000, 20000)),
+                  rand_range(2000, 8000), rand_range(8000, 20000), 1, $urandom % 2, 1);
+    end
+    push_config(M_SLOW, rate_milli(1), rate_milli(1000), 10_000, 100_000, 0, 0, 1);
+    push_config(M_STEP, rate_milli(1000), rate_milli(2000), 3000, 6000, 0, 1, 1);
+    push_config(M_SKEW, rate_milli(150_000), rate_milli(300_000), 4000, 8000, 0, 0, 1);
+    push_config(M_SAT, 32'd1, 32'd2, 200_000, 400_000, 0, 0, 1);
+  endtask
+
+  // Random DSCP color table, taken at the next drive
+  task automatic new_dscp_table();
+    dscp_change = 1'b1;
+  endtask
+
+  initial begin
+    int failures;
+    rst = 1'b1;
+    model_reset();
+    dscp_color = '0;
+    new_dscp_table();
+    now_ns = 64'd1_000_000_000;
+    in_valid = 1'b0;
+    in_upd = 1'b0;
+    upd_valid = 1'b0;
+    in_meta = '0;
+    in_ls = '0;
+    in_hv = '0;
+    upd_data = '0;
+    phase = PH_SETUP;
+
+    // Reset, then configure with an update in the first cycle after reset
+    $display("[%0d] reset from random state", cycle);
+    first_pos = SLOT_PERIOD - 1;
+    reset_for(5);
+    configure_all();
+    start_phase(PH_SETUP, "setup with unconfigured meters");
+    drain_requests();
+    run(200);
+
+    // Every header on one counter and one meter, with reads at the slots
+    start_phase(PH_SAME, "one counter and one meter at full rate");
+    repeat (150) begin
+      push_read($urandom % BANKS, 5, $urandom % 2);
+      run(SLOT_PERIOD * 2);
+    end
+
+    start_phase(PH_ABA, "A B A and A B patterns");
+    repeat (250) begin
+      push_read($urandom % BANKS, 100 + $urandom % 2, $urandom % 2);
+      run(SLOT_PERIOD * 2);
+    end
+
+    // Random mixes with reads, reconfigurations and foreign requests
+    start_phase(PH_RANDOM, "random mix");
+    for (int i = 0; i < 600; i++) begin
+      case ($urandom % 8)
+        0: push_random_config($urandom % RANDOM_METERS);
+        1: begin
+          request_t r;
+          r.target = (($urandom % 2) != 0) ? `DFC_TGT_RSS : `DFC_TGT_RESOLVE;
+          r.op = UOP_CNT_READ;
+          r.addr = 16'($urandom);
+          r.data = '0;
+          requests.push_back(r);
+        end
+        2: begin
+          request_t r;
+          r.target = `DFC_TGT_CNTMTR;
+          r.op = UOP_UNUSED;
+          r.addr = 16'($urandom % RANDOM_METERS);
+          r.data = {8{$urandom}};
+          requests.push_back(r);
+        end
+        default: push_touched_read();
+      endcase
+      run(SLOT_PERIOD);
+    end
+
+    start_phase(PH_AWARE, "color-aware meters");
+    for (int i = 0; i < 8; i++) begin
+      new_dscp_table();
+      repeat (16) begin
+        push_touched_read();
+        run(SLOT_PERIOD);
+      end
+    end
+
+    start_phase(PH_SLOW, "slow committed bucket");
+    slow_ts = now_ns;
+    run(4 * 800);
+
+    start_phase(PH_STEP, "backward clock step");
+    step_ts = 64'd5_000_000_000 - 64'd2_000;
+    run(4 * 500);
+
+    start_phase(PH_SKEW, "port skew on one meter");
+    run(3000);
+
+    start_phase(PH_SAT, "elapsed time saturation");
+    sat_ts = now_ns;
+    sat_packets = 0;
+    run(2 * 40);
+
+    // Reset in mid-traffic, then a counter read in the first cycle after it
+    start_phase(PH_RANDOM, "reset in mid-traffic");
+    configure_all();
+    run(700 + $urandom % 13);
+    begin
+      int key;
+      key = touched_list[$urandom%touched_list.size()];
+      first_pos = SLOT_PERIOD - 1;
+      reset_for(3);
+      push_read(key / COUNTERS, key % COUNTERS, 1'b0);
+      tick(1'b0);
+    end
+    configure_all();
+    drain_requests();
+    run(1000);
+
+    // Reset again with a meter write as the first update
+    first_pos = SLOT_PERIOD - 1;
+    run(333 + $urandom % 7);
+    reset_for(2);
+    push_config(M_SAME, rate_milli(100_000), rate_milli(250_000), 5000, 20000, 0, 1, 1);
+    configure_all();
+    first_pos = 0;
+    start_phase(PH_SAME, "traffic after the second reset");
+    repeat (40) begin
+      push_read($urandom % BANKS, 5, $urandom % 2);
+      run(SLOT_PERIOD * 2);
+    end
+
+    // Read every touched counter with clear, then a sample again
+    start_phase(PH_SWEEP, "final counter sweep");
+    foreach (touched_list[i]) push_read(touched_list[i] / COUNTERS, touched_list[i] % COUNTERS, 1);
+    for (int i = 0; i < 32 && i < touched_list.size(); i++) begin
+      push_read(touched_list[i] / COUNTERS, touched_list[i] % COUNTERS, $urandom % 2);
+    end
+    drain_requests();
+    run(2 * COLOR_LAT);
+
+    // Results
+    failures = u_dut.u_cntmtr_checker.failures;
+    $display("[%0d] %0d headers, %0d colors checked (none %0d, green %0d, yellow %0d, red %0d)",
+             cycle, headers, colors_checked, color_count[0], color_count[1], color_count[2],
+             color_count[3]);
+    $display("[%0d] %0d drops, %0d reads, %0d clears, %0d configs, %0d foreign requests", cycle,
+             drops, reads_done, clears_done, configs_done, foreign_seen);
+    $display("[%0d] %0d resets, %0d first-cycle updates, %0d aware colors, %0d skew keeps", cycle,
+             resets, first_cycle_updates, aware_checked, skew_kept);
+    $display("[%0d] slow bucket %0d of %0d green, clock step %0d of %0d green", cycle, slow_green,
+             slow_packets, step_green, step_packets);
+
+    // Cases whose outcome the text states outright
+    if (slow_packets < 700 || slow_green != slow_packets) begin
+      errors++;
+      $error("slow committed bucket: %0d of %0d packets green", slow_green, slow_packets);
+    end
+    if (step_packets < 250 || step_green < step_packets - 1) begin
+      errors++;
+      $error("clock step: %0d of %0d packets green after the step", step_green, step_packets);
+    end
+
+    // Every case must have been reached
+    if (color_count[1] < 100 || color_count[2] < 100 || color_count[3] < 100 ||
+        color_count[0] < 100 || drops < 20 || reads_done < 500 || clears_done < 100 ||
+        foreign_seen < 10 || first_cycle_updates < 3 || aware_checked < 500 ||
+        skew_kept < 100 || expected.size() != 0) begin
+      errors++;
+      $error("coverage short or outputs left unchecked (%0d pending)", expected.size());
+    end
+
+    $display("%0d errors, %0d assertion failures", errors, failures);
+    if (errors == 0 && failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
