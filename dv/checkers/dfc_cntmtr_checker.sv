@@ -102,7 +102,7 @@ module dfc_cntmtr_checker #(
     $error("%m: color %0d without a header %0d cycles earlier", out_color, COLOR_LAT);
   end
 
-  // Buckets never exceed their burst size
+  // Bucket limits
   tokens_under_cap :
   assert property (token_step |-> tc_new <= tc_full && tp_new <= tp_full)
   else begin

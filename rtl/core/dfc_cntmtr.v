@@ -82,7 +82,7 @@ module dfc_cntmtr #(
   assign mtr_write = upd_ready && (upd_op == UOP_MTR_WRITE);
   assign read_bank = upd_addr[UPD_CNT_BANK+:BANK_W];
 
-  // Frame-error headers touch no counter or meter
+  // Skip frame-error headers
   assign header = in_valid && !in_meta[`DFC_META_FRAME_ERR];
 
   // Counter banks
@@ -104,7 +104,7 @@ module dfc_cntmtr #(
     );
   end
 
-  // One read is in flight at a time, so the responses are ORed
+  // Merge the bank responses
   always @* begin
     rsp_data = {RSP_USED_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
@@ -117,7 +117,7 @@ module dfc_cntmtr #(
   assign upd_rsp_valid = |bank_rsp_valid;
   assign upd_rsp_data = {{(`DFC_UPD_RSP_W - RSP_USED_W) {1'b0}}, rsp_data};
 
-  // Pre-color of the outer DSCP
+  // Look up the pre-color
   assign dscp = in_hv[DSCP_BIT+:6];
   assign pre_color = dscp_color[2*dscp+:2];
 

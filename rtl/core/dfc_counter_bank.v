@@ -53,7 +53,7 @@ module dfc_counter_bank #(
   wire [ COUNT_W-1:0] old_bytes_3;
   reg  [  PAIR_W-1:0] new_3;
 
-  // Stage 4: write back and respond; stage 5 is kept for forwarding
+  // Stages 4 and 5: write back, respond and forward
   reg                 op_4_reg;
   reg  [ INDEX_W-1:0] index_4_reg;
   reg  [  PAIR_W-1:0] value_4_reg;
@@ -118,7 +118,7 @@ module dfc_counter_bank #(
     end
   end
 
-  // Written flags, so a counter reads 0 until its first write
+  // Mark written entries
   always @(posedge clk) begin
     if (rst) begin
       written_reg <= {COUNTERS{1'b0}};
@@ -127,7 +127,8 @@ module dfc_counter_bank #(
     end
   end
 
-  // Skip the read when stage 4 writes the same word; stage 2 forwards it
+  // Skip the read when stage 4 writes the same word, because the RAM gives no
+  // defined value then. Stage 2 takes the value from stage 4 instead.
   assign read_enable = op_1_reg && !(op_4_reg && (index_4_reg == index_1_reg));
 
   dfc_ram_1r1w #(
@@ -143,7 +144,7 @@ module dfc_counter_bank #(
       .wdata(value_4_reg)
   );
 
-  // Pick the newest value of the index among later stages
+  // Pick the newest value in flight
   assign prev_match_2 = op_3_reg && (index_3_reg == index_2_reg);
 
   always @* begin

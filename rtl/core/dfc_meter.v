@@ -60,9 +60,8 @@ module dfc_meter #(
   localparam [1:0] PRE_YELLOW = 2'd1;
   localparam [1:0] PRE_RED = 2'd2;
 
-  // Pipeline stages: state read at 0, time step at 2, product at 3 and 4,
-  // differences at 5, token step at 6, write back at 7. Stages up to 12
-  // are kept so that every write the read missed can be forwarded.
+  // Stage numbers. A read at stage 0 misses the writes of the seven meter
+  // updates ahead of it, so their results are kept up to stage 12.
   localparam WRITE_STAGE = 7;
   localparam TIME_STAGE = 2;
   localparam TOKEN_STAGE = 6;
@@ -142,7 +141,7 @@ module dfc_meter #(
 
   integer                 k;
 
-  // A charge is a header on an enabled meter; an init is a configuration
+  // Mark charges and configuration writes
   assign active = charge_reg | init_reg;
 
   always @(posedge clk) begin
@@ -193,7 +192,7 @@ module dfc_meter #(
     end
   end
 
-  // Enable flags, cleared by reset so that no RAM sweep is needed
+  // Update the enable flags
   always @(posedge clk) begin
     if (rst) begin
       enabled_reg <= {METERS{1'b0}};
@@ -202,7 +201,7 @@ module dfc_meter #(
     end
   end
 
-  // Configuration: written in update slots, read in lookup slots
+  // Configuration RAM
   assign cfg_ram_en = in_valid || cfg_valid;
   assign cfg_ram_addr = cfg_valid ? cfg_meter : in_meter;
   assign cfg_ram_wdata = {cfg_drop_red, cfg_aware, cfg_pbs, cfg_cbs, cfg_pir, cfg_cir};
@@ -226,7 +225,8 @@ module dfc_meter #(
     end
   end
 
-  // State: skip the read when stage 7 writes the same meter, it is forwarded
+  // Skip the state read when stage 7 writes the same meter, because the RAM
+  // gives no defined value then. The forwarding below covers it.
   assign state_ren   = in_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == in_meter));
   assign state_wdata = {last_reg[WRITE_STAGE], tp_reg[WRITE_STAGE], tc_reg[WRITE_STAGE]};
 
@@ -243,7 +243,7 @@ module dfc_meter #(
       .wdata(state_wdata)
   );
 
-  // Stage 1: configuration, and the newest time of the meter in flight
+  // Pick the newest meter time in flight
   assign cfg_1 = init_reg[1] ? init_cfg_1_reg : cfg_ram_rdata;
   assign prev_time_match_1 = active[TIME_STAGE] && (meter_reg[TIME_STAGE] == meter_reg[1]);
 
@@ -262,7 +262,7 @@ module dfc_meter #(
     ts_ahead_2_reg        <= {1'b0, ts_reg[1]} + SKEW_NS;
   end
 
-  // Stage 2: elapsed time and the new meter time
+  // Step the meter time
   assign last_old_2 = prev_time_match_2_reg ? last_reg[TIME_STAGE+1] : base_last_2_reg;
   assign since_last_2 = {1'b0, ts_reg[TIME_STAGE]} - {1'b0, last_old_2};
   assign since_skew_2 = ts_ahead_2_reg - {1'b0, last_old_2};
@@ -275,7 +275,7 @@ module dfc_meter #(
     elapsed_3_reg <= elapsed_2;
   end
 
-  // Stages 3 and 4: refill products
+  // Multiply the refills
   dfc_meter_refill #(
       .RATE_W   (RATE_W),
       .ELAPSED_W(ELAPSED_W),
@@ -298,7 +298,7 @@ module dfc_meter #(
       .refill (refill_p_5)
   );
 
-  // Stage 5: the newest tokens of the meter in flight
+  // Pick the newest tokens in flight
   assign prev_token_match_5 = active[TOKEN_STAGE] &&
       (meter_reg[TOKEN_STAGE] == meter_reg[TOKEN_STAGE-1]);
 
@@ -319,7 +319,7 @@ module dfc_meter #(
     prev_token_match_6_reg <= prev_token_match_5;
   end
 
-  // Stages 5 and 6: one bucket step each
+  // Step both buckets
   assign tc_old_6 = prev_token_match_6_reg ? tc_reg[WRITE_STAGE] : base_tc_6_reg;
   assign tp_old_6 = prev_token_match_6_reg ? tp_reg[WRITE_STAGE] : base_tp_6_reg;
 
@@ -357,7 +357,7 @@ module dfc_meter #(
       .full   (tp_full_6)
   );
 
-  // Stage 6: color and new tokens
+  // Choose the color and the new tokens
   assign pre_6 = cfg_reg[TOKEN_STAGE][CFG_AWARE] ? pre_reg[TOKEN_STAGE] : 2'd0;
 
   always @* begin

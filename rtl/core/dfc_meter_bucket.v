@@ -35,7 +35,7 @@ module dfc_meter_bucket #(
   wire [SUM_W-1:0] after_charge;
   wire             capped;
 
-  // Differences that do not depend on the tokens
+  // Precompute the differences
   assign cap = {{(SUM_W - TOK_W) {1'b0}}, burst, {FRAC_W{1'b0}}};
   assign charge = {{(SUM_W - LEN_W - FRAC_W) {1'b0}}, len, {FRAC_W{1'b0}}};
 
@@ -47,9 +47,8 @@ module dfc_meter_bucket #(
     cap_reg                <= cap[TOK_W-1:0];
   end
 
-  // Loop step: three adds in parallel, then a select by their signs. The
-  // plain sum is kept to the token width, because it is used only when it
-  // stays under the cap.
+  // Add the tokens to each difference. The plain sum is cut to the token
+  // width because it is used only when it stays under the cap.
   assign tokens_wide = {{(SUM_W - TOK_W) {1'b0}}, tokens};
   assign refilled = tokens + refill_reg;
   assign over_cap = tokens_wide + refill_less_cap_reg;

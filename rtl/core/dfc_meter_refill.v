@@ -23,13 +23,13 @@ module dfc_meter_refill #(
   wire [REFILL_W-1:0] sum;
   reg  [REFILL_W-1:0] refill_reg;
 
-  // Split the elapsed time into two halves
+  // Multiply each half of the elapsed time
   always @(posedge clk) begin
     low_part_reg  <= rate * elapsed[HALF_W-1:0];
     high_part_reg <= rate * elapsed[ELAPSED_W-1:HALF_W];
   end
 
-  // Add the halves and saturate at 2^LIMIT_W, which is above every bucket size
+  // Add the halves and saturate above every burst size
   assign high_over = |high_part_reg[PART_W-1:HIGH_KEEP_W];
   assign sum = {{(REFILL_W - PART_W) {1'b0}}, low_part_reg} +
       {1'b0, high_part_reg[HIGH_KEEP_W-1:0], {HALF_W{1'b0}}};

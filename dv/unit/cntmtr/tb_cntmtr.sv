@@ -807,7 +807,7 @@ module tb_cntmtr;
     $display("[%0d] slow bucket %0d of %0d green, clock step %0d of %0d green", cycle, slow_green,
              slow_packets, step_green, step_packets);
 
-    // Cases whose outcome the text states outright
+    // Check the outcomes stated for the slow bucket and the clock step
     if (slow_packets < 700 || slow_green != slow_packets) begin
       errors++;
       $error("slow committed bucket: %0d of %0d packets green", slow_green, slow_packets);
@@ -817,7 +817,7 @@ module tb_cntmtr;
       $error("clock step: %0d of %0d packets green after the step", step_green, step_packets);
     end
 
-    // Every case must have been reached
+    // Check that every case was reached
     if (color_count[1] < 100 || color_count[2] < 100 || color_count[3] < 100 ||
         color_count[0] < 100 || drops < 20 || reads_done < 500 || clears_done < 100 ||
         foreign_seen < 10 || first_cycle_updates < 3 || aware_checked < 500 ||
