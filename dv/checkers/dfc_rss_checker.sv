@@ -1,0 +1,179 @@
+// RSS checker
+
+`include "dfc_defs.vh"
+
+module dfc_rss_checker (
+    input logic clk,
+    input logic rst,
+
+    input logic        in_valid,
+    input logic        in_upd,
+    input logic        out_rss_valid,
+    input logic [31:0] out_rss_hash,
+    input logic [11:0] out_rss_queue,
+
+    input logic                      upd_valid,
+    input logic [    `DFC_TGT_W-1:0] upd_target,
+    input logic [ `DFC_UPD_OP_W-1:0] upd_op,
+    input logic                      upd_ready,
+    input logic                      upd_rsp_valid,
+    input logic [`DFC_UPD_RSP_W-1:0] upd_rsp_data,
+
+    input logic         lookup,
+    input logic [  6:1] lookup_stages,
+    input logic         key_write,
+    input logic         table_write,
+    input logic [  3:0] hash_types   [64],
+    input logic [511:0] table_written
+);
+
+  localparam int LAT = `DFC_POST_LAT;
+  localparam int CONTEXTS = 64;
+  localparam int KEY_STAGE = 1;
+  localparam int TABLE_STAGE = 4;
+
+  int failures = 0;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Lookup and handshake history
+  logic [LAT-1:0] lookup_history;
+  logic [TABLE_STAGE-2:0] ready_history;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lookup_history <= '0;
+      ready_history  <= '0;
+    end else begin
+      lookup_history <= {lookup_history[LAT-2:0], lookup};
+      ready_history  <= {ready_history[TABLE_STAGE-3:0], upd_ready};
+    end
+  end
+
+  // Slot markers
+  lookup_upd_exclusive :
+  assert property (!(in_valid && in_upd))
+  else begin
+    failures++;
+    $error("%m: valid and upd set together at the input");
+  end
+
+  // Update handshake
+  ready_only_at_marker :
+  assert property (upd_ready == (upd_valid && upd_target == `DFC_TGT_RSS && in_upd))
+  else begin
+    failures++;
+    $error("%m: upd_ready %0b with valid %0b target %0d marker %0b", upd_ready, upd_valid,
+           upd_target, in_upd);
+  end
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !upd_ready)
+  else begin
+    failures++;
+    $error("%m: update taken during reset");
+  end
+
+  known_op :
+  assert property (upd_ready |-> upd_op inside {4'd0, 4'd1})
+  else begin
+    failures++;
+    $error("%m: unknown RSS op %0d", upd_op);
+  end
+
+  // A table write waits in the request registers until cycle 4
+  markers_spaced :
+  assert property (upd_ready |-> ready_history == '0)
+  else begin
+    failures++;
+    $error("%m: update taken within %0d cycles of the previous one", TABLE_STAGE - 1);
+  end
+
+  no_response :
+  assert property (!upd_rsp_valid && upd_rsp_data == '0)
+  else begin
+    failures++;
+    $error("%m: response driven by a unit without read ops");
+  end
+
+  // RAM ports are free in the update slot
+  key_write_in_free_slot :
+  assert property (key_write |-> !lookup_stages[KEY_STAGE])
+  else begin
+    failures++;
+    $error("%m: key write met a lookup at the key RAM");
+  end
+
+  table_write_in_free_slot :
+  assert property (table_write |-> !lookup_stages[TABLE_STAGE])
+  else begin
+    failures++;
+    $error("%m: table write met a lookup at the indirection RAM");
+  end
+
+  // Fixed latency, and zero outputs for headers that are not hashed
+  valid_after_lookup :
+  assert property (out_rss_valid |-> lookup_history[LAT-1])
+  else begin
+    failures++;
+    $error("%m: rss_valid without an RSS header %0d cycles earlier", LAT);
+  end
+
+  zero_without_lookup :
+  assert property (!lookup_history[LAT-1] |-> out_rss_hash == '0 && out_rss_queue == '0)
+  else begin
+    failures++;
+    $error("%m: hash %08h queue %0d without an RSS header", out_rss_hash, out_rss_queue);
+  end
+
+  zero_hash_without_fields :
+  assert property (!out_rss_valid |-> out_rss_hash == '0)
+  else begin
+    failures++;
+    $error("%m: hash %08h with rss_valid low", out_rss_hash);
+  end
+
+  // Reset clears the hash types and the written flags
+  logic types_zero;
+
+  always_comb begin
+    types_zero = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (hash_types[c] != '0) types_zero = 1'b0;
+    end
+  end
+
+  empty_after_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   $fell(rst) |-> types_zero && table_written == '0)
+  else begin
+    failures++;
+    $error("%m: hash types or written flags not clear right after reset");
+  end
+
+endmodule
+
+bind dfc_rss dfc_rss_checker u_rss_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .in_valid     (in_valid),
+    .in_upd       (in_upd),
+    .out_rss_valid(out_rss_valid),
+    .out_rss_hash (out_rss_hash),
+    .out_rss_queue(out_rss_queue),
+    .upd_valid    (upd_valid),
+    .upd_target   (upd_target),
+    .upd_op       (upd_op),
+    .upd_ready    (upd_ready),
+    .upd_rsp_valid(upd_rsp_valid),
+    .upd_rsp_data (upd_rsp_data),
+    .lookup       (lookup),
+    .lookup_stages(lookup_reg),
+    .key_write    (key_write),
+    .table_write  (table_write),
+    .hash_types   (hash_type_reg),
+    .table_written(table_written_reg)
+);
