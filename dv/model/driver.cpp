@@ -154,11 +154,9 @@ std::vector<std::pair<uint64_t, uint64_t>> Driver::alternatives(const Pred& p) c
   return alts;
 }
 
-int Driver::add_rule(int stage, int group, int priority, const std::vector<Pred>& preds,
-                     const Action& action) {
-  GroupState& g = shadow.stages[stage][group];
-  for (const WildcardRule& r : g.rules)
-    if (r.priority > priority) fail("rules of a group must come in priority order");
+std::vector<Driver::Row> Driver::rule_rows(int stage, int group, const std::vector<Pred>& preds,
+                                           const Action& action) const {
+  const GroupState& g = shadow.stages[stage][group];
 
   // Expand every predicate into value and mask alternatives, then take the product
   std::vector<std::pair<Bits, Bits>> rows(1, {Bits(96), Bits(96)});
@@ -189,14 +187,32 @@ int Driver::add_rule(int stage, int group, int priority, const std::vector<Pred>
     rows.swap(next);
   }
 
+  std::vector<Row> out;
+  for (const auto& row : rows) {
+    Row r;
+    r.value = row.first;
+    r.mask = row.second;
+    r.action = action;
+    out.push_back(r);
+  }
+  return out;
+}
+
+int Driver::add_rule(int stage, int group, int priority, const std::vector<Pred>& preds,
+                     const Action& action) {
+  GroupState& g = shadow.stages[stage][group];
+  for (const WildcardRule& r : g.rules)
+    if (r.priority > priority) fail("rules of a group must come in priority order");
+  const std::vector<Row> rows = rule_rows(stage, group, preds, action);
+
   // Place the rows in the next free rule slots in search order
   RuleRecord rec{stage, group, {}, sequence_, true};
-  for (const auto& row : rows) {
+  for (const Row& row : rows) {
     Layout& at = next_[stage];
     if (at.position >= wc_rules_ / 64) fail("wildcard rules full");
     Slot s;
-    s.value = row.first;
-    s.mask = row.second;
+    s.value = row.value;
+    s.mask = row.mask;
     s.action = action;
     s.physical = at.position * 64 + at.rule;
     pending_[stage].push_back(s);
@@ -274,6 +290,36 @@ void Driver::delete_rule(int id) {
     c.beats[0].set(128, 64, mask);
     emit(c);
   }
+}
+
+void Driver::write_rows(int stage, int segment, int first, const std::vector<Row>& rows) {
+  const size_t n = rows.size();
+  Command c = header(DEF_OP_WC_BURST, stage, static_cast<int>(1 + 2 * n), "segment burst");
+  c.beats[0].set(64, 5, segment);
+  c.beats[0].set(72, 6, first);
+  c.beats[0].set(80, 7, static_cast<uint64_t>(n));
+  for (size_t r = 0; r < n; ++r) {
+    c.beats[2 * r + 1].set_bits(0, rows[r].value, 0, 96);
+    c.beats[2 * r + 1].set_bits(96, rows[r].mask, 0, 96);
+    c.beats[2 * r + 2].set_bits(0, rows[r].action.bits(), 0, 96);
+  }
+  c.rules = static_cast<int>(n);
+  rules_written += n;
+  emit(c);
+}
+
+void Driver::delete_rows(int stage, int segment, uint64_t mask) {
+  Command c = header(DEF_OP_WC_DELETE, stage, 1, "segment delete");
+  c.beats[0].set(64, 5, segment);
+  c.beats[0].set(128, 64, mask);
+  emit(c);
+}
+
+void Driver::swap_segments(int stage, int position_a, int position_b) {
+  Command c = header(DEF_OP_WC_SEGSWAP, stage, 1, "segment swap");
+  c.beats[0].set(64, 5, position_a);
+  c.beats[0].set(72, 5, position_b);
+  emit(c);
 }
 
 Bits Driver::flow_key(int stage, int group, const std::vector<uint8_t>& values) const {

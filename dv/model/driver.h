@@ -59,6 +59,19 @@ class Driver {
   // Free rule slots left in a stage
   int free_rules(int stage) const;
 
+  // Rows placed by the caller in a physical segment, outside the driver's own layout. The
+  // caller keeps the shadow rule set in step with them.
+  struct Row {
+    Bits value{96};
+    Bits mask{96};
+    Action action;
+  };
+  std::vector<Row> rule_rows(int stage, int group, const std::vector<Pred>& preds,
+                             const Action& action) const;
+  void write_rows(int stage, int segment, int first, const std::vector<Row>& rows);
+  void delete_rows(int stage, int segment, uint64_t mask);
+  void swap_segments(int stage, int position_a, int position_b);
+
   std::deque<Command> out;
   RuleSet shadow;
   CoreModel* model = nullptr;
