@@ -125,6 +125,15 @@ void RingModel::sample(Bench& bench, int instance, InstancePins& pins) {
     Command c = waiting.front();
     waiting.pop_front();
     inst.on_completion(c, got, bench.cycle);
+
+    // A commit queued behind a busy engine arms once every earlier command has completed
+    if (!waiting.empty() && waiting.front().commit) {
+      for (CommitRecord& r : inst.commits)
+        if (!r.complete) {
+          if (r.armed_by == kNever) r.armed_by = bench.cycle + kArmMargin;
+          break;
+        }
+    }
   }
 }
 
@@ -249,6 +258,7 @@ void Instance::reset_models() {
   driver.reset(new Driver(which == kReceive, stages, wc_rules));
   driver->model = &core;
   commits.clear();
+  completion_cycle.clear();
   configs.clear();
   configs.push_back({0, {PortCfg{}, PortCfg{}}});
   tunnel_port[0] = DFC_VXLAN_PORT_RESET;
@@ -407,6 +417,7 @@ void Instance::check_result(uint64_t cycle) {
     }
   }
   if (got_bits.get(121, 7) != 0) bench.error(std::string(name) + ": reserved result bits set");
+  if (on_result) on_result(e, got);
 
   // Latency figures
   if (results++ == 0) first_result_cycle = cycle;
@@ -424,6 +435,7 @@ void Instance::check_result(uint64_t cycle) {
 void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle) {
   ++ring.completions;
   ring.last_completion_cycle = cycle;
+  completion_cycle[cmd.tag] = cycle;
   const Bits want = cmd.expected.bits();
   if (got != want) {
     Completion g;
@@ -443,7 +455,7 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
       if (!c.complete) {
         c.complete = true;
         c.complete_cycle = cycle;
-        if (c.armed_by == kNever) c.armed_by = cycle;
+        if (c.armed_by > cycle) c.armed_by = cycle;
         break;
       }
   }

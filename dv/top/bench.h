@@ -209,6 +209,8 @@ class Instance {
   bool in_reset = true;
   bool hold_reset = false;
   bool check_start_latency = true;
+  std::function<void(const Expected&, const Result&)> on_result;  // after each checked result
+  std::map<int, uint64_t> completion_cycle;                       // by command tag
 
   void send(const Frame& f, int port);
   void reset_models();
@@ -233,13 +235,17 @@ class Bench {
   uint64_t cycle = 0;
   uint64_t time_base = 1000000;
   uint64_t watchdog = 2000000;
+  int64_t time_adjust = 0;  // added to the time bus, for timestamps a nanosecond apart
   int errors = 0;
   bool por = true;
   std::unique_ptr<Instance> inst[2];
 
   Instance& rx() { return *inst[kReceive]; }
   Instance& tx() { return *inst[kTransmit]; }
-  uint64_t time_ns() const { return time_base + cycle * 3125 / 1000; }
+  uint64_t time_ns() const {
+    return static_cast<uint64_t>(static_cast<int64_t>(time_base + cycle * 3125 / 1000) +
+                                 time_adjust);
+  }
 
   void error(const std::string& msg);
   void step();
