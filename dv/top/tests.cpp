@@ -923,6 +923,831 @@ void test_jumps(Bench& bench) {
   bench.check_stats(kReceive);
 }
 
+// Directed tests of commits, segment replacement, the stash and power-on
+
+uint64_t cycles_of_ns(uint64_t ns) { return ns * 1000 / 3125; }
+
+uint64_t time_at(const Bench& bench, uint64_t cycle) {
+  return static_cast<uint64_t>(static_cast<int64_t>(bench.time_base + cycle * 3125 / 1000) +
+                               bench.time_adjust);
+}
+
+Action drop_action() {
+  Action a;
+  a.fate = DFC_FATE_DROP;
+  return a;
+}
+
+// Frames for the taps of both instances, each with a label kept by frame id
+class Feeder {
+ public:
+  using Source = std::function<PacketSpec(int which, int port, int* label)>;
+  Feeder(Bench& bench, Source source) : bench_(bench), source_(std::move(source)) {}
+
+  void operator()() {
+    for (int w = 0; w < 2; ++w)
+      for (int p = 0; p < 2; ++p) {
+        Instance& in = *bench_.inst[w];
+        if (!on[w] || in.in_reset || in.mac[p].backlog() >= 2) continue;
+        int label = 0;
+        const Frame f = bench_.make_frame(source_(w, p, &label));
+        labels[f.id] = label;
+        in.send(f, p);
+      }
+  }
+
+  bool on[2] = {true, true};
+  std::map<int, int> labels;
+
+ private:
+  Bench& bench_;
+  Source source_;
+};
+
+bool run_fed(Bench& bench, Feeder& feed, const std::function<bool()>& done, uint64_t limit,
+             const char* what) {
+  return bench.wait_until(
+      [&] {
+        feed();
+        return done();
+      },
+      limit, what);
+}
+
+void run_fed_for(Bench& bench, Feeder& feed, uint64_t cycles) {
+  const uint64_t end = bench.cycle + cycles;
+  run_fed(bench, feed, [&] { return bench.cycle >= end; }, cycles + 1, "a fixed time");
+}
+
+bool rings_idle(Bench& bench) { return bench.rx().ring.idle() && bench.tx().ring.idle(); }
+
+void wait_rings_fed(Bench& bench, Feeder& feed, uint64_t limit = 60000) {
+  run_fed(bench, feed, [&] { return rings_idle(bench); }, limit, "commands to complete");
+}
+
+// Epoch that a header stamped ts must get, from the commit times in order
+int epoch_of(const std::vector<uint64_t>& commit_times, uint64_t ts) {
+  int epoch = 0;
+  for (uint64_t t : commit_times)
+    if (ts >= t) epoch ^= 1;
+  return epoch;
+}
+
+void check_no_uncertain_epochs(Bench& bench) {
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    std::printf("%s: %llu headers allowed either epoch\n", in.name,
+                static_cast<unsigned long long>(in.uncertain_epochs));
+    if (in.uncertain_epochs)
+      bench.error(std::string(in.name) + ": a header had no single expected epoch");
+  }
+}
+
+std::vector<Driver::Row> rows_of(Driver& d, int stage, int group,
+                                 const std::vector<WildcardRule>& rules) {
+  std::vector<Driver::Row> rows;
+  for (const WildcardRule& r : rules) {
+    const std::vector<Driver::Row> more = d.rule_rows(stage, group, r.preds, r.action);
+    rows.insert(rows.end(), more.begin(), more.end());
+  }
+  return rows;
+}
+
+uint64_t low_mask(size_t n) { return n >= 64 ? ~uint64_t(0) : (uint64_t(1) << n) - 1; }
+
+// Stage that holds the test group: reached by a jump from stage 0 in the receive instance
+int lookup_stage(Instance& in, int receive_stage, int group) {
+  if (in.which == kTransmit) return 0;
+  in.driver->define_group(0, group, {}, {}, false);
+  in.driver->set_default(0, group, jump_action(receive_stage, group));
+  return receive_stage;
+}
+
+void test_seg_replace(Bench& bench) {
+  bench.power_up();
+  bench.watchdog = bench.cycle + 40000;
+  const int group = 6;
+  const U128 wide = v4(10, 9, 0, 0);
+  const U128 denied = v4(10, 9, 1, 0);
+  const U128 widened = v4(10, 9, 0, 0);
+
+  // Group rule sets: rule 5 denies a subnet and rule 6 queues the wider range
+  auto rules_with = [&](const WildcardRule& fifth) {
+    std::vector<WildcardRule> r;
+    r.push_back({0, 0, {pred_value(F_DPORT, 7, 0xFFFF)}, queue_action(100)});
+    r.push_back({1, 1, {pred_value(F_DPORT, 9, 0xFFFF)}, queue_action(101)});
+    r.push_back({2, 2, {pred_value(F_DPORT, 13, 0xFFFF)}, mark_action(0x13)});
+    r.push_back({3, 3, {pred_value(F_DPORT, 17, 0xFFFF)}, queue_action(103)});
+    Action edited = queue_action(104);
+    edited.edit_v = true;
+    edited.edit = 4;
+    r.push_back({4, 4, {pred_value(F_DPORT, 19, 0xFFFF)}, edited});
+    r.push_back(fifth);
+    r.push_back({6, 6, {pred_prefix(F_V4_SRC, wide, 16)}, queue_action(106)});
+    r.push_back({7, 7, {pred_value(F_DPORT, 443, 0xFFFF)}, queue_action(107)});
+    return r;
+  };
+  Action drop_marked = drop_action();
+  drop_marked.mark_v = true;
+  drop_marked.mark = 0x55;
+  Action drop_edited = drop_action();
+  drop_edited.edit_v = true;
+  drop_edited.edit = 5;
+  const std::vector<WildcardRule> versions[3] = {
+      rules_with({5, 5, {pred_prefix(F_V4_SRC, denied, 24)}, drop_action()}),
+      rules_with({5, 5, {pred_prefix(F_V4_SRC, widened, 23)}, drop_marked}),
+      rules_with({5, 5, {pred_prefix(F_V4_SRC, denied, 24)}, drop_edited})};
+
+  // Load version 0 into the last searched segment
+  int stage[2];
+  int position[2];
+  int spare[2];
+  int live[2];
+  int free_segment[2];
+  size_t live_rows[2];
+  size_t stale_rows[2];
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
+    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 30 + p);
+    stage[w] = lookup_stage(in, 2, group);
+    d.define_group(stage[w], group, {F_V4_SRC, F_DPORT}, {}, false);
+    d.set_default(stage[w], group, mark_action(0xD0));
+    d.declare_prefix(F_V4_SRC, wide, 16);
+    d.declare_prefix(F_V4_SRC, denied, 24);
+    d.declare_prefix(F_V4_SRC, widened, 23);
+    position[w] = in.wc_rules / 64 - 1;
+    spare[w] = in.wc_rules / 64;
+    live[w] = position[w];
+    free_segment[w] = spare[w];
+    const std::vector<Driver::Row> rows = rows_of(d, stage[w], group, versions[0]);
+    d.write_rows(stage[w], live[w], 0, rows);
+    live_rows[w] = rows.size();
+    d.shadow.stages[stage[w]][group].rules = versions[0];
+    d.commit(0);
+    in.flush_driver();
+    std::printf("%s: stage %d group %d, %zu rows in segment %d, spare position %d\n", in.name,
+                stage[w], group, rows.size(), position[w], spare[w]);
+  }
+  bench.wait_until([&] { return rings_idle(bench); }, 20000, "the first rule set");
+
+  // Traffic: 0 the denied subnet, 1 the subnet that version 1 also denies, 2 the wider
+  // range, 3 other sources. Only label 3 uses the ports of rules 0 to 4, which come first.
+  Feeder feed(bench, [&](int, int, int* label) {
+    *label = static_cast<int>(bench.rng() % 4);
+    const int host = 1 + static_cast<int>(bench.rng() % 254);
+    static const uint16_t ports[] = {80, 443, 1234, 7, 9, 13, 17, 19};
+    const uint16_t dport = ports[bench.rng() % (*label == 3 ? 8 : 3)];
+    uint32_t src = 0x0B000000u | static_cast<uint32_t>(bench.rng() & 0xFFFF) << 8 | host;
+    if (*label == 0) src = 0x0A090100u | host;
+    if (*label == 1) src = 0x0A090000u | host;
+    if (*label == 2) src = 0x0A090000u | (2 + bench.rng() % 250) << 8 | host;
+    PacketSpec s = tcp_v4(src, 0x0A010203, static_cast<uint16_t>(1024 + bench.rng() % 1000),
+                          dport);
+    s.length = 64 + static_cast<int>(bench.rng() % 128);
+    return s;
+  });
+
+  // Independent checks: the denied subnet is always dropped, and the epoch and version follow
+  // each header's own timestamp
+  std::vector<uint64_t> commit_times(1, 0);
+  std::vector<uint64_t> version_times;
+  uint64_t hits[2][3][4] = {};
+  for (int w = 0; w < 2; ++w) {
+    bench.inst[w]->on_result = [&, w](const Expected& e, const Result& got) {
+      auto it = feed.labels.find(e.frame_id);
+      if (it == feed.labels.end()) return;
+      const int label = it->second;
+      const uint64_t ts = e.header.ts;
+      int version = 0;
+      for (uint64_t t : version_times)
+        if (ts >= t) ++version;
+      ++hits[w][version][label];
+      if (label == 0 && got.fate != DFC_RFATE_DROP)
+        bench.error(std::string(bench.inst[w]->name) + ": a frame of the denied subnet passed: " +
+                    got.str());
+
+      // Rule 5 or rule 6 of the version in force, whole
+      if (label < 3) {
+        const bool dropped = label == 0 || (label == 1 && version == 1);
+        bool whole = dropped ? got.fate == DFC_RFATE_DROP && got.queue == 0
+                             : got.fate == DFC_RFATE_QUEUE && got.queue == 106;
+        whole = whole && got.mark_v == (dropped && version == 1) &&
+                got.edit_v == (dropped && version == 2);
+        if (!whole)
+          bench.error(std::string(bench.inst[w]->name) + ": result of neither whole rule set: " +
+                      got.str());
+      }
+      if (got.epoch != epoch_of(commit_times, ts))
+        bench.error(std::string(bench.inst[w]->name) + ": epoch differs from the timestamp's: " +
+                    got.str());
+    };
+  }
+  run_fed_for(bench, feed, 300);
+
+  for (int round = 1; round <= 2; ++round) {
+    // Replacement into the spare, swapped in by one commit
+    const uint64_t t = bench.time_ns() + 6000;
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      Driver& d = *in.driver;
+      const std::vector<Driver::Row> rows = rows_of(d, stage[w], group, versions[round]);
+      d.write_rows(stage[w], free_segment[w], 0, rows);
+      d.swap_segments(stage[w], position[w], spare[w]);
+      d.shadow.stages[stage[w]][group].rules = versions[round];
+      d.commit(t);
+      in.flush_driver();
+      std::printf("%s: round %d writes %zu rows into segment %d, swaps positions %d and %d, "
+                  "commit at %llu ns\n",
+                  in.name, round, rows.size(), free_segment[w], position[w], spare[w],
+                  static_cast<unsigned long long>(t));
+      std::swap(live[w], free_segment[w]);
+      stale_rows[w] = live_rows[w];
+      live_rows[w] = rows.size();
+    }
+    commit_times.push_back(t);
+    version_times.push_back(t);
+    wait_rings_fed(bench, feed);
+
+    // Free the old rules, which now sit at the spare position
+    const uint64_t t_free = bench.time_ns() + 3000;
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      in.driver->delete_rows(stage[w], free_segment[w], low_mask(stale_rows[w]));
+      in.driver->commit(t_free);
+      in.flush_driver();
+    }
+    commit_times.push_back(t_free);
+    wait_rings_fed(bench, feed);
+    std::printf("round %d done at cycle %llu\n", round,
+                static_cast<unsigned long long>(bench.cycle));
+  }
+  feed.on[0] = feed.on[1] = false;
+  bench.drain();
+
+  static const char* kinds[] = {"denied subnet", "widened subnet", "wider range", "others"};
+  for (int w = 0; w < 2; ++w) {
+    for (int v = 0; v < 3; ++v)
+      for (int k = 0; k < 4; ++k) {
+        std::printf("%s: version %d, %-14s %llu results\n", bench.inst[w]->name, v, kinds[k],
+                    static_cast<unsigned long long>(hits[w][v][k]));
+        if (k < 3 && hits[w][v][k] == 0)
+          bench.error(std::string(bench.inst[w]->name) +
+                      ": no traffic hit rule 5 or 6 in a version");
+      }
+    bench.inst[w]->on_result = nullptr;
+  }
+  check_no_uncertain_epochs(bench);
+  print_traffic(bench);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
+}
+
+void test_burst_behind_commit(Bench& bench) {
+  bench.power_up();
+  bench.watchdog = bench.cycle + 40000;
+  const int group = 9;
+
+  // One instance sends the burst right behind the commit, the other 20 us later, and the
+  // seed decides which
+  const int quick = bench.seed % 2 ? kReceive : kTransmit;
+  const int late = 1 - quick;
+
+  // Rules matching one destination port each, so a partly written rule shows in the results
+  auto port_rules = [](int first_port, bool reversed, uint32_t mark, int queue) {
+    std::vector<WildcardRule> r;
+    for (int i = 0; i < 64; ++i) {
+      Action a = queue_action(queue + i);
+      a.mark_v = true;
+      a.mark = mark + static_cast<uint32_t>(i);
+      const int port = first_port + (reversed ? 63 - i : i);
+      r.push_back({i, static_cast<uint64_t>(i),
+                   {pred_value(F_DPORT, static_cast<uint64_t>(port), 0xFFFF)}, a});
+    }
+    return r;
+  };
+  const std::vector<WildcardRule> first = port_rules(4000, false, 0x1000, 0x100);
+  const std::vector<WildcardRule> second = port_rules(4000, true, 0x2000, 0x200);
+  const std::vector<WildcardRule> extra = port_rules(5000, false, 0x5000, 0x300);
+
+  // Searched order: the extra segment sits one position ahead of the main one
+  auto set_rules = [&](Driver& d, int stage, const std::vector<WildcardRule>* ahead,
+                       const std::vector<WildcardRule>* main) {
+    std::vector<WildcardRule> all;
+    if (ahead) all = *ahead;
+    if (main) all.insert(all.end(), main->begin(), main->end());
+    d.shadow.stages[stage][group].rules = all;
+  };
+
+  int stage[2];
+  int main_segment[2];
+  int extra_segment[2];
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
+    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 40 + p);
+    stage[w] = lookup_stage(in, 3, group);
+    d.define_group(stage[w], group, {F_DPORT}, {}, false);
+    d.set_default(stage[w], group, mark_action(0xDEF));
+    main_segment[w] = in.wc_rules / 64 - 1;
+    extra_segment[w] = in.wc_rules / 64 - 2;
+    d.write_rows(stage[w], main_segment[w], 0, rows_of(d, stage[w], group, first));
+    set_rules(d, stage[w], nullptr, &first);
+    d.commit(0);
+    in.flush_driver();
+    std::printf("%s: stage %d group %d, rules 0 to 63 of segment %d visible\n", in.name,
+                stage[w], group, main_segment[w]);
+  }
+  bench.wait_until([&] { return rings_idle(bench); }, 20000, "the first rule set");
+
+  // Traffic on the main rules, the extra rules and the default
+  Feeder feed(bench, [&](int, int, int* label) {
+    *label = static_cast<int>(bench.rng() % 3);
+    uint16_t dport = static_cast<uint16_t>(6000 + bench.rng() % 100);
+    if (*label == 0) dport = static_cast<uint16_t>(4000 + bench.rng() % 64);
+    if (*label == 1) dport = static_cast<uint16_t>(5000 + bench.rng() % 64);
+    PacketSpec s = tcp_v4(0x0A000001u + static_cast<uint32_t>(bench.rng() % 1000), 0x0A010203,
+                          static_cast<uint16_t>(1024 + bench.rng() % 1000), dport);
+    s.length = 64 + static_cast<int>(bench.rng() % 128);
+    return s;
+  });
+  std::vector<uint64_t> commit_times[2] = {{0}, {0}};
+  for (int w = 0; w < 2; ++w)
+    bench.inst[w]->on_result = [&, w](const Expected& e, const Result& got) {
+      if (got.epoch != epoch_of(commit_times[w], e.header.ts))
+        bench.error(std::string(bench.inst[w]->name) + ": epoch differs from the timestamp's: " +
+                    got.str());
+    };
+  run_fed_for(bench, feed, 200);
+
+  // Tags of the commit and the burst behind it, per instance
+  int commit_tag[2] = {0, 0};
+  int burst_tag[2] = {0, 0};
+  auto commit = [&](int w, uint64_t lead_ns) {
+    const uint64_t t = bench.time_ns() + lead_ns;
+    bench.inst[w]->driver->commit(t);
+    commit_tag[w] = bench.inst[w]->driver->out.back().tag;
+    commit_times[w].push_back(t);
+  };
+  auto burst = [&](int w, int segment, const std::vector<WildcardRule>& rules) {
+    Driver& d = *bench.inst[w]->driver;
+    d.write_rows(stage[w], segment, 0, rows_of(d, stage[w], group, rules));
+    burst_tag[w] = d.out.back().tag;
+  };
+
+  // The burst must complete after the commit it is queued behind
+  auto check_order = [&](int w) {
+    Instance& in = *bench.inst[w];
+    const auto c = in.completion_cycle.find(commit_tag[w]);
+    const auto b = in.completion_cycle.find(burst_tag[w]);
+    if (c == in.completion_cycle.end() || b == in.completion_cycle.end()) {
+      bench.error(std::string(in.name) + ": commit or burst completion missing");
+      return;
+    }
+    std::printf("%s: commit completed in cycle %llu, burst in cycle %llu\n", in.name,
+                static_cast<unsigned long long>(c->second),
+                static_cast<unsigned long long>(b->second));
+    if (b->second <= c->second)
+      bench.error(std::string(in.name) + ": burst completed before the commit ahead of it");
+  };
+
+  // Delete rules 0 to 63 and commit 10 us ahead on both, with the quick burst right behind
+  std::printf("%s: delete, commit and burst back to back; %s: burst 20 us later\n",
+              bench.inst[quick]->name, bench.inst[late]->name);
+  const uint64_t start = bench.cycle;
+  for (int w = 0; w < 2; ++w) {
+    Driver& d = *bench.inst[w]->driver;
+    d.delete_rows(stage[w], main_segment[w], ~uint64_t(0));
+    set_rules(d, stage[w], nullptr, nullptr);
+    commit(w, 10000);
+    if (w == quick) {
+      burst(w, main_segment[w], second);
+      set_rules(d, stage[w], nullptr, &second);
+    }
+    bench.inst[w]->flush_driver();
+  }
+  run_fed(bench, feed, [&] { return bench.inst[quick]->ring.idle(); }, 20000, "the quick burst");
+  check_order(quick);
+
+  // The quick burst's rules wait for a later commit
+  run_fed_for(bench, feed, 400);
+  std::printf("%s: commit that makes the burst's rules visible\n", bench.inst[quick]->name);
+  commit(quick, 3000);
+  bench.inst[quick]->flush_driver();
+  run_fed(bench, feed, [&] { return bench.inst[quick]->ring.idle(); }, 20000, "the commit");
+
+  // A burst into invisible rules behind a commit, visible only with the commit after it
+  std::printf("%s: burst into invisible rules queued behind a commit\n", bench.inst[quick]->name);
+  {
+    Driver& d = *bench.inst[quick]->driver;
+    d.set_default(stage[quick], group, mark_action(0xDEE));
+    commit(quick, 4000);
+    burst(quick, extra_segment[quick], extra);
+    set_rules(d, stage[quick], &extra, &second);
+    bench.inst[quick]->flush_driver();
+  }
+  run_fed(bench, feed, [&] { return bench.inst[quick]->ring.idle(); }, 20000, "the extra burst");
+  check_order(quick);
+
+  // The late burst goes 20 us after its delete and commit
+  run_fed(bench, feed, [&] { return bench.cycle >= start + cycles_of_ns(20000); }, 20000,
+          "the late burst's time");
+  std::printf("%s: burst 20 us after the commit was sent\n", bench.inst[late]->name);
+  burst(late, main_segment[late], second);
+  set_rules(*bench.inst[late]->driver, stage[late], nullptr, &second);
+  bench.inst[late]->flush_driver();
+  wait_rings_fed(bench, feed);
+  check_order(late);
+
+  // Headers keep missing the new rules until the next commit on both
+  run_fed_for(bench, feed, 400);
+  for (int w = 0; w < 2; ++w) {
+    commit(w, 3000);
+    bench.inst[w]->flush_driver();
+  }
+  wait_rings_fed(bench, feed);
+  run_fed_for(bench, feed, 200);
+
+  feed.on[0] = feed.on[1] = false;
+  bench.drain();
+  for (int w = 0; w < 2; ++w) bench.inst[w]->on_result = nullptr;
+  check_no_uncertain_epochs(bench);
+  print_traffic(bench);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
+}
+
+void test_stash_retry(Bench& bench) {
+  bench.power_up();
+  bench.watchdog = bench.cycle + 60000;
+  const int group = 3;
+  const int ways = 2 * DEF_EX_WAYS;
+  const int stored = ways + DEF_EX_STASH;
+
+  // Keys that share both buckets: the first eight fill the ways and the next 16 the stash
+  std::vector<std::vector<uint8_t>> tuples[2];
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
+    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 50 + p);
+    bench.write(w, DFC_REG_IRQ_ENABLE, 1u << DFC_IRQ_EX_REFUSED);
+    d.define_group(0, group, {}, five_tuple(), true);
+    d.set_default(0, group, mark_action(0xDEF));
+    tuples[w] = colliding_tuples(in, group, stored + 2);
+    std::printf("%s: %zu keys share table-0 bucket %d and table-1 bucket %d\n", in.name,
+                tuples[w].size(), in.core.bucket(0, d.flow_key(0, group, tuples[w][0])),
+                in.core.bucket(1, d.flow_key(0, group, tuples[w][0])));
+    for (int i = 0; i < stored; ++i) d.add_flow(0, group, tuples[w][i], queue_action(100 + i));
+    d.commit(0);
+    in.flush_driver();
+  }
+  bench.wait_until([&] { return rings_idle(bench); }, 30000, "the flows to be stored");
+
+  // Traffic on every key, stored or not, and on keys of no flow
+  Feeder feed(bench, [&](int w, int, int* label) {
+    const size_t pick = bench.rng() % (tuples[w].size() + 4);
+    *label = static_cast<int>(pick);
+    uint32_t src = 0x0C000000u | static_cast<uint32_t>(bench.rng() & 0xFFFFFF);
+    if (pick < tuples[w].size()) {
+      const std::vector<uint8_t>& t = tuples[w][pick];
+      src = static_cast<uint32_t>(t[1]) << 24 | t[2] << 16 | t[3] << 8 | t[4];
+    }
+    PacketSpec s = tcp_v4(src, 0x0A010203, 80, 8080);
+    s.length = 64 + static_cast<int>(bench.rng() % 64);
+    return s;
+  });
+  std::vector<uint64_t> commit_times(1, 0);
+  for (int w = 0; w < 2; ++w)
+    bench.inst[w]->on_result = [&, w](const Expected& e, const Result& got) {
+      if (got.epoch != epoch_of(commit_times, e.header.ts))
+        bench.error(std::string(bench.inst[w]->name) + ": epoch differs from the timestamp's: " +
+                    got.str());
+    };
+  run_fed_for(bench, feed, 200);
+
+  auto commit_soon = [&]() {
+    const uint64_t t = bench.time_ns() + 2500;
+    for (int w = 0; w < 2; ++w) {
+      bench.inst[w]->driver->commit(t);
+      bench.inst[w]->flush_driver();
+    }
+    commit_times.push_back(t);
+    wait_rings_fed(bench, feed);
+  };
+  // The model's own answer is held to the specification's before the block's is checked
+  auto insert = [&](int index, int queue, int status, int place) {
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      in.driver->add_flow(0, group, tuples[w][index], queue_action(queue));
+      const Completion& want = in.driver->out.back().expected;
+      std::printf("%s: insert of key %d expects %s\n", in.name, index, want.str().c_str());
+      const int want_place = static_cast<int>(want.info & 3u);
+      if (want.status != status || (status == DEF_ST_OK && want_place != place))
+        bench.error(std::string(in.name) + ": the model's insert outcome is not the one planned");
+      in.flush_driver();
+    }
+    wait_rings_fed(bench, feed);
+  };
+  auto remove = [&](int index) {
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      in.driver->delete_flow(0, group, tuples[w][index]);
+      std::printf("%s: delete of key %d expects %s\n", in.name, index,
+                  in.driver->out.back().expected.str().c_str());
+      in.flush_driver();
+    }
+    wait_rings_fed(bench, feed);
+  };
+  auto check_refusals = [&]() {
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      bench.check_reg(w, DFC_REG_EX_REFUSED, in.core.ex_refused, "EX_REFUSED");
+      bench.check_reg(w, DFC_REG_STASH_USED, static_cast<uint32_t>(in.core.stash_used()),
+                      "STASH_USED");
+      const uint32_t status = bench.read(w, DFC_REG_IRQ_STATUS);
+      if (!(status >> DFC_IRQ_EX_REFUSED & 1u))
+        bench.error(std::string(in.name) + ": EX_REFUSED status bit clear after a refusal");
+      if (!*in.pins.irq) bench.error(std::string(in.name) + ": irq low with EX_REFUSED enabled");
+    }
+  };
+
+  // Refusal with both buckets and the stash full
+  std::printf("stash full: the next insert is refused\n");
+  insert(stored, 200, DEF_ST_STASH_FULL, 0);
+  check_refusals();
+
+  // A deleted stash entry stays taken until the commit
+  const int stashed = ways + 5;
+  std::printf("delete stashed key %d and retry before a commit\n", stashed);
+  remove(stashed);
+  insert(stored, 200, DEF_ST_STASH_FULL, 0);
+  check_refusals();
+  commit_soon();
+  std::printf("retry after the commit\n");
+  insert(stored, 200, DEF_ST_OK, 2);
+  commit_soon();
+
+  // Deletes in both tables free ways at the next commit, which moves stash entries back
+  std::printf("delete keys in both tables, refuse, commit and move stash entries back\n");
+  remove(1);
+  remove(DEF_EX_WAYS + 2);
+  insert(stored + 1, 201, DEF_ST_STASH_FULL, 0);
+  check_refusals();
+  commit_soon();
+  for (int w = 0; w < 2; ++w)
+    bench.check_reg(w, DFC_REG_STASH_USED, static_cast<uint32_t>(bench.inst[w]->core.stash_used()),
+                    "STASH_USED");
+  insert(stored + 1, 201, DEF_ST_OK, 2);
+  commit_soon();
+  run_fed_for(bench, feed, 300);
+
+  feed.on[0] = feed.on[1] = false;
+  bench.drain();
+  for (int w = 0; w < 2; ++w) bench.inst[w]->on_result = nullptr;
+  check_no_uncertain_epochs(bench);
+  print_traffic(bench);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
+}
+
+void test_power_on(Bench& bench) {
+  bench.watchdog = 20000;
+  Instance& rx = bench.rx();
+  Instance& tx = bench.tx();
+  for (int w = 0; w < 2; ++w)
+    for (int p = 0; p < 2; ++p) bench.inst[w]->mac[p].paced = false;
+
+  // Frames that must get a result and frames that must not
+  std::map<int, const char*> wanted;
+  std::map<int, const char*> unwanted;
+  std::map<int, int> got;
+  std::map<int, uint64_t> start_at;
+  for (int w = 0; w < 2; ++w)
+    bench.inst[w]->on_result = [&](const Expected& e, const Result& r) {
+      ++got[e.frame_id];
+      if (start_at.count(e.frame_id) && e.start_cycle != start_at[e.frame_id])
+        bench.error("a frame meant to start in the first cycle after reset started in another");
+      if (wanted.count(e.frame_id) && r.seq != 0)
+        bench.error(std::string("the first frame after reset (") + wanted[e.frame_id] +
+                    ") has a sequence number other than 0: " + r.str());
+    };
+  auto frame = [&](int length) {
+    PacketSpec s = tcp_v4(0x0A000001u + static_cast<uint32_t>(bench.rng() % 1000), 0x0A010203,
+                          1234, 80);
+    s.length = length;
+    return bench.make_frame(s);
+  };
+
+  // Power-on with random register state: por and both resets high, taps idle
+  std::printf("por and both resets high from cycle %llu\n",
+              static_cast<unsigned long long>(bench.cycle));
+  bench.por = true;
+  rx.in_reset = tx.in_reset = true;
+  bench.run(6 + bench.rng() % 4);
+  bench.por = false;
+  bench.run(4 + bench.rng() % 4);
+
+  // A frame on rx port 1 starts three cycles before rx_rst falls and spans it
+  const Frame spanning = frame(600);
+  unwanted[spanning.id] = "rx port 1, started in reset";
+  rx.send(spanning, 1);
+  bench.run(3);
+
+  // The transmit reset falls a few cycles after the receive one
+  const int tx_lag = 1 + static_cast<int>(bench.rng() % 4);
+  rx.in_reset = false;
+  rx.reset_models();
+  const Frame rx0 = frame(64 + static_cast<int>(bench.rng() % 200));
+  const Frame rx1 = frame(64);
+  wanted[rx0.id] = "rx port 0";
+  wanted[rx1.id] = "rx port 1, after the spanning frame";
+  rx.send(rx0, 0);
+  rx.send(rx1, 1);
+  const uint64_t rx_first = bench.cycle;
+  start_at[rx0.id] = rx_first;
+  std::printf("rx_rst low from cycle %llu, tx_rst %d cycles later\n",
+              static_cast<unsigned long long>(rx_first), tx_lag);
+  bench.run(tx_lag);
+  tx.in_reset = false;
+  tx.reset_models();
+  const uint64_t tx_first = bench.cycle;
+  for (int p = 0; p < 2; ++p) {
+    const Frame f = frame(64 + static_cast<int>(bench.rng() % 200));
+    wanted[f.id] = p ? "tx port 1" : "tx port 0";
+    start_at[f.id] = tx_first;
+    tx.send(f, p);
+  }
+  bench.drain();
+
+  // A receive reset in mid-traffic, with a frame across each edge of it
+  std::printf("rx reset with frames spanning it\n");
+  TrafficMix mix;
+  mix.max_length = 300;
+  for (int w = 0; w < 2; ++w)
+    for (int p = 0; p < 2; ++p) {
+      bench.inst[w]->mac[p].paced = true;
+      offer(bench, *bench.inst[w], p, w == kReceive ? 20 : 60, mix);
+    }
+  bench.wait_until([&] { return rx.mac[0].idle() && rx.mac[1].idle(); }, 5000, "rx traffic");
+  for (int p = 0; p < 2; ++p) rx.mac[p].paced = false;
+  const Frame before = frame(1000);
+  unwanted[before.id] = "rx port 0, started before the reset";
+  rx.send(before, 0);
+  bench.run(4);
+  rx.in_reset = true;
+  rx.ring.reset();
+  rx.axil.reset();
+  rx.reset_models();
+  bench.run(3);
+  const Frame during = frame(700);
+  unwanted[during.id] = "rx port 1, started in reset";
+  rx.send(during, 1);
+  bench.run(4);
+  rx.in_reset = false;
+  for (int p = 0; p < 2; ++p) {
+    const Frame f = frame(64 + static_cast<int>(bench.rng() % 100));
+    wanted[f.id] = p ? "rx port 1, after a frame spanning the reset"
+                     : "rx port 0, after a frame spanning the reset";
+    rx.send(f, p);
+  }
+  bench.drain();
+
+  for (const auto& f : wanted)
+    if (got[f.first] != 1)
+      bench.error(std::string("no single result for the frame on ") + f.second);
+  for (const auto& f : unwanted)
+    if (got.count(f.first)) bench.error(std::string("a result for the frame on ") + f.second);
+  std::printf("%zu frames with a result as planned, %zu spanning frames without\n", wanted.size(),
+              unwanted.size());
+  for (int w = 0; w < 2; ++w) bench.inst[w]->on_result = nullptr;
+  print_traffic(bench);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
+}
+
+void test_commit_both_ports_below(Bench& bench) {
+  bench.power_up();
+  bench.watchdog = bench.cycle + 30000;
+  for (int w = 0; w < 2; ++w) {
+    configure_ports(bench, w);
+    bench.inst[w]->check_start_latency = false;
+    for (int p = 0; p < 2; ++p) bench.inst[w]->mac[p].paced = false;
+  }
+
+  // Epoch wanted for each directed frame, and the frames whose order of acceptance matters
+  std::map<int, int> want_epoch;
+  std::map<int, uint64_t> issued;
+  for (int w = 0; w < 2; ++w)
+    bench.inst[w]->on_result = [&, w](const Expected& e, const Result& got) {
+      issued[e.frame_id] = e.header.issue_cycle;
+      auto it = want_epoch.find(e.frame_id);
+      if (it != want_epoch.end() && got.epoch != it->second) {
+        char msg[200];
+        std::snprintf(msg, sizeof msg,
+                      "%s: frame stamped %llu on port %d has epoch %d, expected %d",
+                      bench.inst[w]->name, static_cast<unsigned long long>(e.header.ts),
+                      e.header.port, got.epoch, it->second);
+        bench.error(msg);
+      }
+    };
+  auto frame = [&](uint16_t dport) {
+    return bench.make_frame(tcp_v4(0x0A000101, 0x0A010203, 99, dport));
+  };
+
+  // Port low_port gets the header stamped T - 1 and the other port the one stamped T. With a
+  // backlog the T - 1 header waits behind four others of its port.
+  struct Pair {
+    int low_id[2];
+    int high_id[2];
+    bool backlog;
+  };
+  std::vector<Pair> pairs;
+  auto run_case = [&](int round, int low_port, bool backlog) {
+    const int high_port = 1 - low_port;
+    const uint64_t edge = bench.cycle + cycles_of_ns(3000);
+    const uint64_t t = time_at(bench, edge) + 1;
+    for (int w = 0; w < 2; ++w) {
+      Driver& d = *bench.inst[w]->driver;
+      d.set_default(0, 0, queue_action(10 + 2 * round));
+      d.set_default(0, 5, queue_action(11 + 2 * round));
+      d.commit(t);
+      bench.inst[w]->flush_driver();
+    }
+    std::printf("commit %d at %llu ns: port %d stamped T - 1%s, port %d stamped T\n", round,
+                static_cast<unsigned long long>(t), low_port,
+                backlog ? " behind a backlog" : "", high_port);
+    const int before = round & 1;
+    const int after = before ^ 1;
+    Pair pair;
+    pair.backlog = backlog;
+
+    // Earlier frames on both ports
+    while (bench.cycle < edge - 12) bench.step();
+    for (int w = 0; w < 2; ++w)
+      for (int p = 0; p < 2; ++p) {
+        const Frame f = frame(1);
+        want_epoch[f.id] = before;
+        bench.inst[w]->send(f, p);
+      }
+
+    // One-beat frames back to back: the backlog from edge - 4, then T - 1 in cycle edge
+    const uint64_t first = backlog ? edge - 4 : edge;
+    while (bench.cycle < first) bench.step();
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      if (backlog)
+        for (int i = 0; i < 4; ++i) {
+          const Frame f = frame(2);
+          want_epoch[f.id] = before;
+          in.send(f, low_port);
+        }
+      const Frame f = frame(3);
+      want_epoch[f.id] = before;
+      pair.low_id[w] = f.id;
+      in.send(f, low_port);
+    }
+    while (bench.cycle < edge) bench.step();
+    if (bench.time_ns() + 1 != t) bench.error("the T - 1 frame is not where the test placed it");
+    bench.step();
+
+    // The next cycle reads exactly T
+    bench.time_adjust += static_cast<int64_t>(t) - static_cast<int64_t>(bench.time_ns());
+    for (int w = 0; w < 2; ++w) {
+      const Frame f = frame(4);
+      want_epoch[f.id] = after;
+      pair.high_id[w] = f.id;
+      bench.inst[w]->send(f, high_port);
+    }
+    bench.run(12);
+    for (int w = 0; w < 2; ++w)
+      for (int p = 0; p < 2; ++p) {
+        const Frame f = frame(5);
+        want_epoch[f.id] = after;
+        bench.inst[w]->send(f, p);
+      }
+    pairs.push_back(pair);
+    bench.wait_until([&] { return rings_idle(bench); }, 20000, "the commit");
+    bench.drain();
+  };
+
+  run_case(0, 0, false);
+  run_case(1, 0, true);
+  run_case(2, 1, true);
+
+  // The frames reached the block in the order the case needs
+  for (const Pair& p : pairs)
+    for (int w = 0; w < 2; ++w) {
+      const uint64_t low = issued[p.low_id[w]];
+      const uint64_t high = issued[p.high_id[w]];
+      std::printf("%s: T - 1 header accepted in cycle %llu, T header in cycle %llu\n",
+                  bench.inst[w]->name, static_cast<unsigned long long>(low),
+                  static_cast<unsigned long long>(high));
+      if (!low || !high) bench.error("a directed frame got no result");
+      if (p.backlog && low <= high)
+        bench.error("the T - 1 header was accepted before the T header despite the backlog");
+    }
+  for (int w = 0; w < 2; ++w) bench.inst[w]->on_result = nullptr;
+  check_no_uncertain_epochs(bench);
+  print_traffic(bench);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
+}
+
 }  // namespace
 
 bool run_test(Bench& bench, const std::string& name) {
@@ -937,6 +1762,11 @@ bool run_test(Bench& bench, const std::string& name) {
   else if (name == "reset_tx") test_reset(bench, kTransmit);
   else if (name == "exact_stash") test_exact_stash(bench);
   else if (name == "jumps") test_jumps(bench);
+  else if (name == "seg_replace") test_seg_replace(bench);
+  else if (name == "burst_behind_commit") test_burst_behind_commit(bench);
+  else if (name == "stash_retry") test_stash_retry(bench);
+  else if (name == "power_on") test_power_on(bench);
+  else if (name == "commit_both_ports_below") test_commit_both_ports_below(bench);
   else return false;
   return true;
 }
