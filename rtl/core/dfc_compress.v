@@ -138,6 +138,7 @@ module dfc_compress (
 
   // Table outputs
   wire    [LPM_VIS_W*LPM_TABLES-1:0] lpm_vis_all;
+  wire    [        LPM_VIS_W*16-1:0] lpm_vis_query;
   wire    [RNG_VIS_W*RNG_FIELDS-1:0] rng_vis_all;
   reg     [                   127:0] vq_vis_next;
   reg     [                   127:0] vq_vis_reg;
@@ -327,7 +328,9 @@ module dfc_compress (
     (`DFC_CLS_W - CLASS_BYTE_W * (`DFC_CLS_SPORT + RNG_FIELDS)) {1'b0}
   };
 
-  // Visibility query
+  // Visibility query, padded to every table number
+  assign lpm_vis_query = {{(LPM_VIS_W * (16 - LPM_TABLES)) {1'b0}}, lpm_vis_all};
+
   always @* begin
     vq_vis_next = 128'd0;
     if (vq_target == `DFC_TGT_COMPRESS) begin
@@ -335,8 +338,8 @@ module dfc_compress (
         if (vq_addr[3:0] < RNG_FIELDS) begin
           vq_vis_next[RNG_VIS_W-1:0] = rng_vis_all[RNG_VIS_W*vq_addr[0]+:RNG_VIS_W];
         end
-      end else if (vq_addr[3:0] < LPM_TABLES) begin
-        vq_vis_next[LPM_VIS_W-1:0] = lpm_vis_all[LPM_VIS_W*vq_addr[3:0]+:LPM_VIS_W];
+      end else begin
+        vq_vis_next[LPM_VIS_W-1:0] = lpm_vis_query[LPM_VIS_W*vq_addr[3:0]+:LPM_VIS_W];
       end
     end
   end

@@ -40,7 +40,6 @@ module dfc_keybuild #(
   localparam GROUPS = `DFC_GROUPS;
   localparam GROUP_W = `DFC_GROUP_W;
   localparam PROF_W = `DFC_PROF_W;
-  localparam KSP_BYTES = `DFC_KSP_BYTES;
   localparam SEL_W = `DFC_EX_SEL_W;
   localparam NSEL_W = `DFC_WC_SEL_W;
   localparam SFV_W = `DFC_SFV_W;
@@ -60,7 +59,7 @@ module dfc_keybuild #(
   reg     [   `DFC_CLS_W-1:0] cls_reg;
 
   // Second cycle
-  wire    [   `DFC_KSP_W-1:0] key_space;
+  wire    [           2047:0] key_space;
   wire    [        SFV_W-1:0] sfv;
   wire                        tunnel;
   reg     [`DFC_EX_KEY_W-1:0] ex_key_next;
@@ -125,7 +124,8 @@ module dfc_keybuild #(
   end
 
   // Short field vector, multi-byte fields most significant byte first
-  assign key_space = {cls_reg, hv_reg};
+  // Pad to every selector value, so selectors past the key space read 0
+  assign key_space = {{(2048 - `DFC_KSP_W) {1'b0}}, cls_reg, hv_reg};
   assign tunnel = hv_reg[8*(`DFC_HV_PFLAGS+1-`DFC_PF_TUNNEL/8)+`DFC_PF_TUNNEL%8];
 
   assign sfv[8*`DFC_SFV_CLS+:`DFC_CLS_W] = cls_reg;
@@ -157,9 +157,7 @@ module dfc_keybuild #(
     ex_key_next = {`DFC_EX_KEY_W{1'b0}};
     for (j = 0; j < `DFC_EX_SEL_N; j = j + 1) begin
       byte_select = selected_reg[`DFC_PROF_BSEL+SEL_W*j+:SEL_W];
-      if (byte_select < KSP_BYTES) begin
-        ex_key_next[8*j+:8] = key_space[8*byte_select+:8] & selected_reg[`DFC_PROF_MASK+8*j+:8];
-      end
+      ex_key_next[8*j+:8] = key_space[8*byte_select+:8] & selected_reg[`DFC_PROF_MASK+8*j+:8];
     end
     ex_key_next[`DFC_EX_KEY_W-1-:GROUP_W] = group_reg;
 
