@@ -23,32 +23,32 @@ module dfc_ram_checker #(
 
   // Addresses
   read_addr_known :
-  assert property (@(posedge clk) disable iff (!started) read_en |-> !$isunknown(read_addr))
+  assert property (@(posedge clk) started && read_en |-> !$isunknown(read_addr))
   else $error("%m: read address is X");
 
   write_addr_known :
-  assert property (@(posedge clk) disable iff (!started) write_en |-> !$isunknown(write_addr))
+  assert property (@(posedge clk) started && write_en |-> !$isunknown(write_addr))
   else $error("%m: write address is X");
 
   read_addr_in_range :
-  assert property (@(posedge clk) disable iff (!started) read_en && !$isunknown(read_addr) |-> read_addr < DEPTH)
-  else $error("%m: read address %0d past depth %0d", read_addr, DEPTH);
+  assert property (@(posedge clk) started && read_en && !$isunknown(read_addr) |-> read_addr < DEPTH)
+  else $error("%m: read address %0d past depth %0d at %0t", read_addr, DEPTH, $time);
 
   write_addr_in_range :
-  assert property (@(posedge clk) disable iff (!started) write_en && !$isunknown(write_addr) |-> write_addr < DEPTH)
+  assert property (@(posedge clk) started && write_en && !$isunknown(write_addr) |-> write_addr < DEPTH)
   else $error("%m: write address %0d past depth %0d", write_addr, DEPTH);
 
   // Macros have no write mask
   if (MACRO_MAPPED) begin : g_macro_rules
     full_write_mask :
-    assert property (@(posedge clk) disable iff (!started) write_en |-> &write_mask)
+    assert property (@(posedge clk) started && write_en |-> &write_mask)
     else $error("%m: partial write mask on a macro-mapped RAM");
   end
 
   // Same-word read and write on two ports
   if (TWO_PORT) begin : g_two_port_rules
     no_read_write_collision :
-    assert property (@(posedge clk) disable iff (!started) !(read_en && write_en && read_addr == write_addr))
+    assert property (@(posedge clk) started |-> !(read_en && write_en && read_addr == write_addr))
     else $error("%m: read and write of address %0d in one cycle", read_addr);
   end
 
