@@ -23,7 +23,7 @@ TOP_DEFS_PERL := if (/^`define\s+DFC_(\w+)\s+(\d+\x27([dhb]))?([0-9A-Fa-f]+)\s*$
 TOP_TEST ?= smoke
 TOP_SEED ?= 1
 
-.PHONY: range-cover top-run top-figures top-harness-verilator
+.PHONY: range-cover mover-model top-run top-figures top-harness-verilator
 
 # The model reads the shared definitions through a generated C header
 $(TOP_DEFS_H): rtl/include/dfc_defs.vh dv/top/top.mk
@@ -46,6 +46,16 @@ range-cover: $(TOP_BUILD)/test_range_cover
 	$<
 
 test: range-cover
+
+# Mover search policy filling the exact tables, run with the tests
+$(TOP_BUILD)/mover_model: dv/model/mover_model.cpp dv/model/mover.cpp dv/model/crc.cpp dv/model/mover.h
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) -O2 -std=c++17 -Wall -o $@ $(filter %.cpp,$^)
+
+mover-model: $(TOP_BUILD)/mover_model
+	$<
+
+test: mover-model
 
 # One top-level test, for example make top-run TOP_TEST=line_rate TOP_SEED=3
 top-run: $(TOP_HARNESS)
