@@ -33,6 +33,13 @@ rtl/core/dfc_update_seq.v
 rtl/core/dfc_update_cpl_fifo.v
 rtl/core/dfc_update.v
 rtl/core/dfc_pipe.v
+rtl/core/dfc_toeplitz.v
+rtl/core/dfc_rss.v
+rtl/core/dfc_counter_bank.v
+rtl/core/dfc_meter_refill.v
+rtl/core/dfc_meter_bucket.v
+rtl/core/dfc_meter.v
+rtl/core/dfc_cntmtr.v
 rtl/core/dfc_result.v
 rtl/core/dfc_regs.v
 rtl/core/dfc_core.v

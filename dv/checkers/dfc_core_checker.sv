@@ -24,8 +24,12 @@ module dfc_core_checker #(
     input logic                   upd_valid,
     input logic                   cmp_upd_ready,
     input logic [ NUM_STAGES-1:0] stage_upd_ready,
+    input logic                   rss_upd_ready,
+    input logic                   cntmtr_upd_ready,
     input logic                   cmp_rsp_valid,
-    input logic [ NUM_STAGES-1:0] stage_rsp_valid
+    input logic [ NUM_STAGES-1:0] stage_rsp_valid,
+    input logic                   rss_rsp_valid,
+    input logic                   cntmtr_rsp_valid
 );
 
   // The issue register holds a header one cycle after acceptance
@@ -149,7 +153,9 @@ module dfc_core_checker #(
 
   // Update bus replies come from one unit at a time
   one_ready :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({cmp_upd_ready, stage_upd_ready}))
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {cmp_upd_ready, stage_upd_ready, rss_upd_ready, cntmtr_upd_ready}
+  ))
   else begin
     failures++;
     $error("%m: several units ready for one update");
@@ -157,14 +163,16 @@ module dfc_core_checker #(
 
   ready_needs_request :
   assert property (@(posedge clk) disable iff (rst)
-      (cmp_upd_ready || |stage_upd_ready) |-> upd_valid)
+      (cmp_upd_ready || |stage_upd_ready || rss_upd_ready || cntmtr_upd_ready) |-> upd_valid)
   else begin
     failures++;
     $error("%m: update ready without a request");
   end
 
   one_response :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({cmp_rsp_valid, stage_rsp_valid}))
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {cmp_rsp_valid, stage_rsp_valid, rss_rsp_valid, cntmtr_rsp_valid}
+  ))
   else begin
     failures++;
     $error("%m: several units answered one update");
@@ -176,24 +184,28 @@ bind dfc_core dfc_core_checker #(
     .LATENCY   (L),
     .NUM_STAGES(NUM_STAGES)
 ) u_core_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .ing_valid      (ing_valid),
-    .ing_upd        (ing_upd),
-    .ing_meta       (ing_meta),
-    .parse_valid    (parse_valid),
-    .parse_upd      (parse_upd),
-    .cmp_valid      (cmp_valid),
-    .cmp_upd        (cmp_upd),
-    .chain_valid    (chain_valid),
-    .chain_upd      (chain_upd),
-    .post_valid     (post_valid),
-    .post_upd       (post_upd),
-    .m_res_tvalid   (m_res_tvalid),
-    .m_res_tdata    (m_res_tdata),
-    .upd_valid      (upd_valid),
-    .cmp_upd_ready  (cmp_upd_ready),
-    .stage_upd_ready(stage_upd_ready),
-    .cmp_rsp_valid  (cmp_rsp_valid),
-    .stage_rsp_valid(stage_rsp_valid)
+    .clk             (clk),
+    .rst             (rst),
+    .ing_valid       (ing_valid),
+    .ing_upd         (ing_upd),
+    .ing_meta        (ing_meta),
+    .parse_valid     (parse_valid),
+    .parse_upd       (parse_upd),
+    .cmp_valid       (cmp_valid),
+    .cmp_upd         (cmp_upd),
+    .chain_valid     (chain_valid),
+    .chain_upd       (chain_upd),
+    .post_valid      (post_valid),
+    .post_upd        (post_upd),
+    .m_res_tvalid    (m_res_tvalid),
+    .m_res_tdata     (m_res_tdata),
+    .upd_valid       (upd_valid),
+    .cmp_upd_ready   (cmp_upd_ready),
+    .stage_upd_ready (stage_upd_ready),
+    .rss_upd_ready   (rss_upd_ready),
+    .cntmtr_upd_ready(cntmtr_upd_ready),
+    .cmp_rsp_valid   (cmp_rsp_valid),
+    .stage_rsp_valid (stage_rsp_valid),
+    .rss_rsp_valid   (rss_rsp_valid),
+    .cntmtr_rsp_valid(cntmtr_rsp_valid)
 );

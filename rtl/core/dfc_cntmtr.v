@@ -44,10 +44,6 @@ module dfc_cntmtr #(
   localparam COUNT_W = 64;
   localparam RSP_USED_W = 2 * COUNT_W;
 
-  // Update ops of this target
-  localparam [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
-  localparam [`DFC_UPD_OP_W-1:0] UOP_MTR_WRITE = 4'd1;
-
   // Update fields
   localparam UPD_CNT_BANK = 12;
   localparam UPD_CNT_CLEAR = 0;
@@ -78,8 +74,8 @@ module dfc_cntmtr #(
 
   // Take a request while the update marker is at the input
   assign upd_ready = upd_valid && (upd_target == `DFC_TGT_CNTMTR) && in_upd;
-  assign cnt_read = upd_ready && (upd_op == UOP_CNT_READ);
-  assign mtr_write = upd_ready && (upd_op == UOP_MTR_WRITE);
+  assign cnt_read = upd_ready && (upd_op == `DFC_UOP_CNT_READ);
+  assign mtr_write = upd_ready && (upd_op == `DFC_UOP_MTR_WRITE);
   assign read_bank = upd_addr[UPD_CNT_BANK+:BANK_W];
 
   // Skip frame-error headers

@@ -84,20 +84,25 @@ module dfc_core #(
   // Stage chain, entry s feeds stage s
   wire    [        NUM_STAGES:0] chain_valid;
   wire    [        NUM_STAGES:0] chain_upd;
-  wire    [       `DFC_HV_W-1:0] chain_hv        [  0:NUM_STAGES];
-  wire    [      `DFC_CLS_W-1:0] chain_cls       [  0:NUM_STAGES];
-  wire    [     `DFC_META_W-1:0] chain_meta      [  0:NUM_STAGES];
-  wire    [       `DFC_LS_W-1:0] chain_ls        [  0:NUM_STAGES];
+  wire    [       `DFC_HV_W-1:0] chain_hv         [  0:NUM_STAGES];
+  wire    [      `DFC_CLS_W-1:0] chain_cls        [  0:NUM_STAGES];
+  wire    [     `DFC_META_W-1:0] chain_meta       [  0:NUM_STAGES];
+  wire    [       `DFC_LS_W-1:0] chain_ls         [  0:NUM_STAGES];
 
   // Post section and result
   wire    [          POST_W-1:0] post_in;
   wire                           post_valid;
-  // Unused until the counters and meters are built
+  // Read by the bound core checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire                           post_upd;
-  wire    [               127:0] dscp_color;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [          POST_W-1:0] post_out;
+  wire    [               127:0] dscp_color;
+  wire                           rss_valid;
+  wire    [                31:0] rss_hash;
+  wire    [`DFC_ACT_QUEUE_W-1:0] rss_queue;
+  wire    [                 1:0] meter_color;
+  wire                           meter_drop;
 
   // Configuration
   wire    [                15:0] vxlan_port;
@@ -136,7 +141,13 @@ module dfc_core #(
   wire    [  `DFC_UPD_RSP_W-1:0] cmp_rsp_data;
   wire    [      NUM_STAGES-1:0] stage_upd_ready;
   wire    [      NUM_STAGES-1:0] stage_rsp_valid;
-  wire    [  `DFC_UPD_RSP_W-1:0] stage_rsp_data  [0:NUM_STAGES-1];
+  wire    [  `DFC_UPD_RSP_W-1:0] stage_rsp_data   [0:NUM_STAGES-1];
+  wire                           rss_upd_ready;
+  wire                           rss_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] rss_rsp_data;
+  wire                           cntmtr_upd_ready;
+  wire                           cntmtr_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] cntmtr_rsp_data;
   reg     [  `DFC_UPD_RSP_W-1:0] rsp_data_any;
 
   // Update engine statistics
@@ -151,12 +162,12 @@ module dfc_core #(
   wire    [ `DFC_UPD_ADDR_W-1:0] vq_addr;
   wire    [               127:0] vq_vis;
   wire    [               127:0] cmp_vq_vis;
-  wire    [               127:0] stage_vq_vis    [0:NUM_STAGES-1];
+  wire    [               127:0] stage_vq_vis     [0:NUM_STAGES-1];
   reg     [               127:0] stage_vq_sel;
   reg                            vq_compress_reg;
   reg     [                 1:0] vq_stage_reg;
 
-  wire    [                 4:0] stash_count     [0:NUM_STAGES-1];
+  wire    [                 4:0] stash_count      [0:NUM_STAGES-1];
 
   integer                        stage_index;
 
@@ -306,7 +317,7 @@ module dfc_core #(
     end
   endgenerate
 
-  // Post section, a delay line until RSS and meters are built
+  // Header state beside RSS and the counters and meters
   assign post_in = {
     chain_hv[NUM_STAGES][8*PFLAGS_BYTE+:8],
     chain_hv[NUM_STAGES][8*(PFLAGS_BYTE+1)+:8],
@@ -328,6 +339,61 @@ module dfc_core #(
       .out_data (post_out)
   );
 
+  // RSS hash and indirection
+  dfc_rss u_rss (
+      .clk          (clk),
+      .rst          (rst),
+      .in_valid     (chain_valid[NUM_STAGES]),
+      .in_upd       (chain_upd[NUM_STAGES]),
+      .in_meta      (chain_meta[NUM_STAGES]),
+      .in_hv        (chain_hv[NUM_STAGES]),
+      .in_ls        (chain_ls[NUM_STAGES]),
+      .out_rss_valid(rss_valid),
+      .out_rss_hash (rss_hash),
+      .out_rss_queue(rss_queue),
+      .upd_valid    (upd_valid),
+      .upd_target   (upd_target),
+      .upd_stage    (upd_stage),
+      .upd_op       (upd_op),
+      .upd_addr     (upd_addr),
+      .upd_vis_we   (upd_vis_we),
+      .upd_vis_val  (upd_vis_val),
+      .upd_mask     (upd_mask),
+      .upd_data     (upd_data),
+      .upd_ready    (rss_upd_ready),
+      .upd_rsp_valid(rss_rsp_valid),
+      .upd_rsp_data (rss_rsp_data)
+  );
+
+  // Counters and meters
+  dfc_cntmtr #(
+      .DIRECTION(DIRECTION)
+  ) u_cntmtr (
+      .clk           (clk),
+      .rst           (rst),
+      .time_ns       (time_ns),
+      .in_valid      (chain_valid[NUM_STAGES]),
+      .in_upd        (chain_upd[NUM_STAGES]),
+      .in_meta       (chain_meta[NUM_STAGES]),
+      .in_ls         (chain_ls[NUM_STAGES]),
+      .in_hv         (chain_hv[NUM_STAGES]),
+      .dscp_color    (dscp_color),
+      .out_color     (meter_color),
+      .out_meter_drop(meter_drop),
+      .upd_valid     (upd_valid),
+      .upd_target    (upd_target),
+      .upd_stage     (upd_stage),
+      .upd_op        (upd_op),
+      .upd_addr      (upd_addr),
+      .upd_vis_we    (upd_vis_we),
+      .upd_vis_val   (upd_vis_val),
+      .upd_mask      (upd_mask),
+      .upd_data      (upd_data),
+      .upd_ready     (cntmtr_upd_ready),
+      .upd_rsp_valid (cntmtr_rsp_valid),
+      .upd_rsp_data  (cntmtr_rsp_data)
+  );
+
   // Result record
   dfc_result u_result (
       .clk           (clk),
@@ -336,10 +402,11 @@ module dfc_core #(
       .in_meta       (post_out[0+:`DFC_META_W]),
       .in_ls         (post_out[`DFC_META_W+:`DFC_LS_W]),
       .in_pflags     (post_out[`DFC_META_W+`DFC_LS_W+:16]),
-      .in_rss_hash   (32'd0),
-      .in_rss_valid  (1'b0),
-      .in_rss_queue  ({`DFC_ACT_QUEUE_W{1'b0}}),
-      .in_color      (`DFC_COLOR_NONE),
+      .in_rss_hash   (rss_hash),
+      .in_rss_valid  (rss_valid),
+      .in_rss_queue  (rss_queue),
+      .in_color      (meter_color),
+      .in_meter_drop (meter_drop),
       .default_queue0(default_queue0),
       .default_queue1(default_queue1),
       .m_res_valid   (m_res_tvalid),
@@ -393,15 +460,15 @@ module dfc_core #(
 
   // Combine the units' update replies
   always @(*) begin
-    rsp_data_any = cmp_rsp_data;
+    rsp_data_any = cmp_rsp_data | rss_rsp_data | cntmtr_rsp_data;
     for (stage_index = 0; stage_index < NUM_STAGES; stage_index = stage_index + 1) begin
       rsp_data_any = rsp_data_any | stage_rsp_data[stage_index];
     end
   end
 
-  assign upd_ready     = cmp_upd_ready || (|stage_upd_ready);
-  assign upd_rsp_valid = cmp_rsp_valid || (|stage_rsp_valid);
-  assign upd_rsp_data  = rsp_data_any;
+  assign upd_ready = cmp_upd_ready || (|stage_upd_ready) || rss_upd_ready || cntmtr_upd_ready;
+  assign upd_rsp_valid = cmp_rsp_valid || (|stage_rsp_valid) || rss_rsp_valid || cntmtr_rsp_valid;
+  assign upd_rsp_data = rsp_data_any;
 
   // Steer the visibility reply, which comes a cycle after the query
   always @(posedge clk) begin

@@ -16,6 +16,7 @@ module dfc_result (
     input  wire                        in_rss_valid,
     input  wire [`DFC_ACT_QUEUE_W-1:0] in_rss_queue,
     input  wire [                 1:0] in_color,
+    input  wire                        in_meter_drop,
     input  wire [`DFC_ACT_QUEUE_W-1:0] default_queue0,
     input  wire [`DFC_ACT_QUEUE_W-1:0] default_queue1,
     output wire                        m_res_valid,
@@ -30,6 +31,7 @@ module dfc_result (
   reg  [           1:0] fate;
   reg  [   QUEUE_W-1:0] queue;
   reg                   rss_valid;
+  reg  [           1:0] color;
 
   wire                  port = in_meta[`DFC_META_PORT];
   wire                  frame_err = in_meta[`DFC_META_FRAME_ERR];
@@ -54,13 +56,25 @@ module dfc_result (
         `DFC_FATE_RSS: begin
           fate      = `DFC_RFATE_RSS;
           rss_valid = in_rss_valid;
-          queue     = in_rss_valid ? in_rss_queue : {QUEUE_W{1'b0}};
+          queue     = in_rss_queue;
         end
         default: begin
           fate = `DFC_RFATE_DROP;
         end
       endcase
+
+      // Drop a red packet when its meter says so
+      if (in_meter_drop) begin
+        fate      = `DFC_RFATE_DROP;
+        queue     = {QUEUE_W{1'b0}};
+        rss_valid = 1'b0;
+      end
     end
+  end
+
+  // Frame-error headers are never metered
+  always @(*) begin
+    color = frame_err ? `DFC_COLOR_NONE : in_color;
   end
 
   // Pack the record
@@ -71,7 +85,7 @@ module dfc_result (
     record[`DFC_RES_SEQ+:`DFC_SEQ_W] = in_meta[`DFC_META_SEQ+:`DFC_SEQ_W];
     record[`DFC_RES_QUEUE+:QUEUE_W] = queue;
     record[`DFC_RES_FATE+:2] = fate;
-    record[`DFC_RES_COLOR+:2] = in_color;
+    record[`DFC_RES_COLOR+:2] = color;
     record[`DFC_RES_EDIT+:`DFC_ACT_EDIT_W] = in_ls[`DFC_LS_EDIT+:`DFC_ACT_EDIT_W];
     record[`DFC_RES_EDIT_V] = in_ls[`DFC_LS_EDIT_V];
     record[`DFC_RES_MARK_V] = in_ls[`DFC_LS_MARK_V];

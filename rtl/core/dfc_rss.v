@@ -35,10 +35,6 @@ module dfc_rss (
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
 );
 
-  // Update ops
-  localparam OP_KEY_WRITE = 4'd0;
-  localparam OP_TABLE_WRITE = 4'd1;
-
   // Pipeline cycles of the RAM reads and of the last register before the output
   localparam KEY_STAGE = 1;
   localparam TABLE_STAGE = 4;
@@ -147,9 +143,9 @@ module dfc_rss (
       key_write_reg        <= 1'b0;
       table_write_pipe_reg <= {TABLE_STAGE{1'b0}};
     end else begin
-      key_write_reg <= upd_ready && (upd_op == OP_KEY_WRITE);
+      key_write_reg <= upd_ready && (upd_op == `DFC_UOP_RSS_KEY);
       table_write_pipe_reg <= {
-        table_write_pipe_reg[TABLE_STAGE-2:0], upd_ready && (upd_op == OP_TABLE_WRITE)
+        table_write_pipe_reg[TABLE_STAGE-2:0], upd_ready && (upd_op == `DFC_UOP_RSS_TABLE)
       };
     end
   end
@@ -175,7 +171,7 @@ module dfc_rss (
       for (index = 0; index < CONTEXTS; index = index + 1) begin
         hash_type_reg[index] <= {TYPE_W{1'b0}};
       end
-    end else if (upd_ready && (upd_op == OP_KEY_WRITE)) begin
+    end else if (upd_ready && (upd_op == `DFC_UOP_RSS_KEY)) begin
       hash_type_reg[upd_addr[CONTEXT_W-1:0]] <= upd_data[KEY_W+:TYPE_W];
     end
   end

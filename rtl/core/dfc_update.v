@@ -38,7 +38,7 @@ module dfc_update #(
     output wire [    `DFC_UPD_DATA_W-1:0] upd_data,
     input  wire                           upd_ready,
     input  wire                           upd_rsp_valid,
-    // Only the exact responses are read, and they fill the low bits
+    // Only the exact and counter responses are read, and they fill the low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `DFC_UPD_RSP_W-1:0] upd_rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,7 +53,7 @@ module dfc_update #(
 );
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
-  localparam CPL_ENTRY_W = 64;
+  localparam CPL_ENTRY_W = 192;
   localparam CPL_DEPTH = 4;
 
   // Bus owners
@@ -318,6 +318,8 @@ module dfc_update #(
       .req_mask       (seq_req_mask),
       .req_data       (seq_req_data),
       .req_done       (seq_done),
+      .rsp_valid      (upd_rsp_valid),
+      .rsp_data       (upd_rsp_data[127:0]),
       .vq_target      (vq_target),
       .vq_stage       (vq_stage),
       .vq_addr        (vq_addr),

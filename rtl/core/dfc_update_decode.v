@@ -194,10 +194,13 @@ module dfc_update_decode #(
     beat0_expected = 8'd1;
     case (beat_opcode)
       `DFC_OP_NOP, `DFC_OP_DEFAULT, `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE,
-      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT:
+      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT,
+      `DFC_OP_CNT_READ:
       beat0_expected = 8'd1;
       `DFC_OP_PROFILE: beat0_expected = 8'd4;
-      `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE: beat0_expected = 8'd2;
+      `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_TABLE:
+      beat0_expected = 8'd2;
+      `DFC_OP_RSS_KEY: beat0_expected = 8'd3;
       `DFC_OP_WC_BURST: beat0_expected = {beat_rules, 1'b1};
       default: beat0_known = 1'b0;
     endcase
@@ -262,6 +265,16 @@ module dfc_update_decode #(
             arg_bad = 1'b1;
           end
         end
+        `DFC_OP_RSS_KEY: begin
+          if (s_cmd_tdata[79:76] != 4'd0) begin
+            arg_bad = 1'b1;
+          end
+        end
+        `DFC_OP_RSS_TABLE: begin
+          if (s_cmd_tdata[75:72] != 4'd0) begin
+            arg_bad = 1'b1;
+          end
+        end
         default: begin
         end
       endcase
@@ -282,6 +295,12 @@ module dfc_update_decode #(
         end
         `DFC_OP_EX_INSERT: begin
           if ((beat_reg == 9'd1) && action_bad(s_cmd_tdata[128+:`DFC_ACT_W], cur_stage_reg)) begin
+            arg_bad = 1'b1;
+          end
+        end
+        `DFC_OP_MTR_CONFIG: begin
+          if ((beat_reg == 9'd1) && small_beat0_reg[82] &&
+              ((s_cmd_tdata[95:64] == 32'd0) || (s_cmd_tdata[127:96] == 32'd0))) begin
             arg_bad = 1'b1;
           end
         end

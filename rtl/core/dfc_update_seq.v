@@ -55,6 +55,8 @@ module dfc_update_seq #(
     output reg  [    `DFC_UPD_MASK_W-1:0] req_mask,
     output reg  [    `DFC_UPD_DATA_W-1:0] req_data,
     input  wire                           req_done,
+    input  wire                           rsp_valid,
+    input  wire [                  127:0] rsp_data,
     output wire [         `DFC_TGT_W-1:0] vq_target,
     output wire [                    1:0] vq_stage,
     output wire [    `DFC_UPD_ADDR_W-1:0] vq_addr,
@@ -68,7 +70,7 @@ module dfc_update_seq #(
     output wire                           view_copy_epoch,
     input  wire                           cpl_full,
     output wire                           cpl_push,
-    output wire [                   63:0] cpl_entry
+    output wire [                  191:0] cpl_entry
 );
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
@@ -94,6 +96,16 @@ module dfc_update_seq #(
   localparam [3:0] S_COPY = 4'd11;
   localparam [3:0] S_MOVE = 4'd12;
   localparam [3:0] S_COMPLETE = 4'd13;
+  localparam [3:0] S_READ = 4'd14;
+
+  // Fields of the counter, meter and RSS requests
+  localparam REQ_CNT_CLEAR = 0;
+  localparam REQ_CNT_BANK = 12;
+  localparam REQ_MTR_AWARE = 128;
+  localparam REQ_MTR_DROP = 129;
+  localparam REQ_MTR_ENABLE = 130;
+  localparam REQ_RSS_TYPE = 320;
+  localparam REQ_RSS_GROUP = 6;
 
   localparam [1:0] E_IDLE = 2'd0;
   localparam [1:0] E_QUERY = 2'd1;
@@ -106,6 +118,7 @@ module dfc_update_seq #(
   reg  [                1:0] stage_reg;
   reg  [                7:0] status_reg;
   reg  [               31:0] info_reg;
+  reg  [              127:0] data_reg;
   reg                        burst_reg;
   reg                        bank_reg;
   reg  [                2:0] settle_reg;
@@ -219,6 +232,7 @@ module dfc_update_seq #(
       stage_reg          <= 2'd0;
       status_reg         <= `DFC_ST_OK;
       info_reg           <= 32'd0;
+      data_reg           <= 128'd0;
       burst_reg          <= 1'b0;
       bank_reg           <= 1'b0;
       drain_reg          <= {DRAIN_W{1'b0}};
@@ -234,6 +248,7 @@ module dfc_update_seq #(
         S_IDLE: begin
           if (head_valid && (early_state_reg == E_IDLE)) begin
             info_reg  <= 32'd0;
+            data_reg  <= 128'd0;
             burst_reg <= head_burst;
             bank_reg  <= head_bank;
             if (head_burst) begin
@@ -257,7 +272,9 @@ module dfc_update_seq #(
                 state_reg <= S_COMPLETE;
               end else begin
                 case (small_opcode)
-                  `DFC_OP_PROFILE, `DFC_OP_DEFAULT, `DFC_OP_WC_SEGSWAP: state_reg <= S_OP;
+                  `DFC_OP_PROFILE, `DFC_OP_DEFAULT, `DFC_OP_WC_SEGSWAP, `DFC_OP_CNT_READ,
+                  `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_KEY, `DFC_OP_RSS_TABLE:
+                  state_reg <= S_OP;
                   `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE, `DFC_OP_RNG_DELETE,
                   `DFC_OP_WC_DELETE:
                   state_reg <= S_QUERY;
@@ -299,6 +316,12 @@ module dfc_update_seq #(
         end
         S_OP: begin
           if (req_done) begin
+            state_reg <= (opcode_reg == `DFC_OP_CNT_READ) ? S_READ : S_COMPLETE;
+          end
+        end
+        S_READ: begin
+          if (rsp_valid) begin
+            data_reg  <= rsp_data;
             state_reg <= S_COMPLETE;
           end
         end
@@ -499,6 +522,44 @@ module dfc_update_seq #(
           req_vis_val   = 2'b00;
           req_mask      = arg_rule_mask;
         end
+        `DFC_OP_CNT_READ: begin
+          req_target = `DFC_TGT_CNTMTR;
+          req_op = `DFC_UOP_CNT_READ;
+          req_vis_we = 2'b00;
+          req_vis_val = 2'b00;
+          req_addr[REQ_CNT_BANK+:2] = small_beat0[65:64];
+          req_addr[11:0] = small_beat0[83:72];
+          req_data[REQ_CNT_CLEAR] = small_beat0[88];
+        end
+        `DFC_OP_MTR_CONFIG: begin
+          req_target = `DFC_TGT_CNTMTR;
+          req_op = `DFC_UOP_MTR_WRITE;
+          req_vis_we = 2'b00;
+          req_vis_val = 2'b00;
+          req_addr[9:0] = small_beat0[73:64];
+          req_data[127:0] = small_ext[127:0];
+          req_data[REQ_MTR_AWARE] = small_beat0[80];
+          req_data[REQ_MTR_DROP] = small_beat0[81];
+          req_data[REQ_MTR_ENABLE] = small_beat0[82];
+        end
+        `DFC_OP_RSS_KEY: begin
+          req_target = `DFC_TGT_RSS;
+          req_op = `DFC_UOP_RSS_KEY;
+          req_vis_we = 2'b00;
+          req_vis_val = 2'b00;
+          req_addr[5:0] = small_beat0[69:64];
+          req_data[REQ_RSS_TYPE-1:0] = small_ext[REQ_RSS_TYPE-1:0];
+          req_data[REQ_RSS_TYPE+:8] = small_beat0[79:72];
+        end
+        `DFC_OP_RSS_TABLE: begin
+          req_target = `DFC_TGT_RSS;
+          req_op = `DFC_UOP_RSS_TABLE;
+          req_vis_we = 2'b00;
+          req_vis_val = 2'b00;
+          req_addr[5:0] = small_beat0[69:64];
+          req_addr[REQ_RSS_GROUP+:3] = small_beat0[78:76];
+          req_data[191:0] = small_ext[191:0];
+        end
         default: begin
           req_op = `DFC_UOP_WC_SEGSWAP;
           req_addr[4:0] = small_beat0[68:64];
@@ -529,7 +590,7 @@ module dfc_update_seq #(
   // Outputs
   assign head_pop = cpl_fire;
   assign cpl_push = cpl_fire;
-  assign cpl_entry = {info_reg, tag_reg, status_reg, opcode_reg};
+  assign cpl_entry = {data_reg, info_reg, tag_reg, status_reg, opcode_reg};
   assign vq_target = vq_target_reg;
   assign vq_stage = vq_stage_reg;
   assign vq_addr = vq_addr_reg;

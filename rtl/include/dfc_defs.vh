@@ -370,6 +370,12 @@
 // Update ops: resolve
 `define DFC_UOP_ACT_WRITE   4'd0
 `define DFC_UOP_DEF_WRITE   4'd1
+// Update ops: cntmtr
+`define DFC_UOP_CNT_READ    4'd0
+`define DFC_UOP_MTR_WRITE   4'd1
+// Update ops: rss
+`define DFC_UOP_RSS_KEY     4'd0
+`define DFC_UOP_RSS_TABLE   4'd1
 
 // Exact search response fields
 `define DFC_EXR_HIT         0

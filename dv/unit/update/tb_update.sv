@@ -31,6 +31,14 @@ module tb_update;
   localparam int AT_EXACT = `DFC_KB_LAT;
   localparam int AT_WCAM = `DFC_KB_LAT;
   localparam int AT_RESOLVE = `DFC_KB_LAT + `DFC_WC_LAT;
+  localparam int AT_POST = AT_STAGE0 + `DFC_STAGE_LAT * NUM_STAGES;
+
+  // Counter, meter and RSS sizes
+  localparam int COUNTERS = 4096;
+  localparam int METERS = 1024;
+  localparam int CONTEXTS = 64;
+  localparam int TABLE_GROUPS = 8;
+  localparam int MTR_CFG_W = 131;
 
   typedef logic [`DFC_CMD_W-1:0] beat_t;
   typedef logic [`DFC_ACT_W-1:0] action_t;
@@ -42,6 +50,7 @@ module tb_update;
     logic [7:0]  status;
     logic [15:0] tag;
     logic [31:0] info;
+    logic [127:0] data;
   } completion_t;
 
   // Clock, reset and time
@@ -163,7 +172,19 @@ module tb_update;
   entry_t m_stash[NUM_STAGES][STASH];
   logic [1:0] m_stash_vis[NUM_STAGES][STASH];
   int m_latch[NUM_STAGES][2];
+  entry_t m_latch_word[NUM_STAGES][2][`DFC_EX_WAYS];
+  bit m_latch_held[NUM_STAGES][2][`DFC_EX_WAYS];
   logic m_active;
+  logic [127:0] m_cnt[int];
+  logic [MTR_CFG_W-1:0] m_mtr[METERS];
+  logic [319:0] m_rss_key[CONTEXTS];
+  logic [7:0] m_rss_type[CONTEXTS];
+  logic [191:0] m_rss_table[CONTEXTS][TABLE_GROUPS];
+
+  // Counter and meter or RSS ops seen on the bus
+  int post_ops;
+  int last_post_op_cycle;
+  int last_view_copy_cycle;
 
   // Rules made visible by a row write, whose actions may still follow in the same update slot
   int row_vis_cycle[NUM_STAGES][SEGMENTS];
@@ -220,11 +241,75 @@ module tb_update;
     m_ex.delete();
     m_ex_vis.delete();
     m_active = 1'b0;
+    m_cnt.delete();
+    for (int m = 0; m < METERS; m++) m_mtr[m] = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      m_rss_key[c]  = '0;
+      m_rss_type[c] = '0;
+      for (int g = 0; g < TABLE_GROUPS; g++) m_rss_table[c][g] = '0;
+    end
   endtask
+
+  // Contents the counter bank model holds before a pair is first read
+  function automatic logic [127:0] counter_start(int index);
+    return {64'(index) * 64'h9e37_79b9_7f4a_7c15, 64'(index) * 64'd7919 + 64'd1};
+  endfunction
 
   // Check a visibility write against the rule that only the shadow view changes
   task automatic check_vis_write(string what, logic [1:0] we, bit move);
     if (we[m_active] && !move) fail($sformatf("%s changes the active epoch's view", what));
+  endtask
+
+  // Keep the word of a bucket as the table latch does, for the merge of the next write
+  task automatic latch_bucket(int stage, int table_id, int bucket);
+    m_latch[stage][table_id] = bucket;
+    for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+      int p = place_index(stage, table_id, bucket, w);
+      m_latch_held[stage][table_id][w] = m_ex.exists(p);
+      m_latch_word[stage][table_id][w] = m_ex.exists(p) ? m_ex[p] : '0;
+    end
+  endtask
+
+  // Another place of the stage holding the same key and action with the given visibility
+  function automatic bit copy_elsewhere(int stage, int skip, entry_t entry, logic [1:0] vis);
+    for (int t = 0; t < 2; t++) begin
+      for (int b = 0; b < EX_BUCKETS; b++) begin
+        for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+          int q = place_index(stage, t, b, w);
+          if ((q != skip) && m_ex.exists(q) && (model_place_vis(q) == vis) &&
+              (m_ex[q][`DFC_EXE_ALT-1:0] === entry[`DFC_EXE_ALT-1:0])) begin
+            return 1;
+          end
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Check a write into a way that a lookup may still find. Only a move may do it: the
+  // entry it replaces must already have its copy elsewhere, and the entry written must be
+  // either a copy of a visible entry with its own bits or a new key visible in the shadow
+  // epoch only.
+  task automatic check_move_write(int stage, int p, entry_t entry, logic [1:0] vis_val);
+    key_t key = entry[`DFC_EXE_KEY+:`DFC_EX_KEY_W];
+    bit copy = copy_elsewhere(stage, p, entry, vis_val);
+    if ((model_place_vis(p) != 2'b00) && !copy_elsewhere(stage, p, m_ex[p], model_place_vis(p))) begin
+      fail($sformatf("move overwrites place %0d, whose entry has no copy", p));
+    end
+    if (!copy) begin
+      if (vis_val != onehot(!m_active)) begin
+        fail($sformatf("write of a new key with visibility %b", vis_val));
+      end
+      for (int t = 0; t < 2; t++) begin
+        for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+          int q = place_index(stage, t, bucket_of(key, t), w);
+          if ((q != p) && m_ex.exists(q) && (m_ex[q][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) &&
+              model_place_vis(q)[!m_active]) begin
+            fail("new key written while the key is visible in the shadow epoch");
+          end
+        end
+      end
+    end
   endtask
 
   task automatic model_search(int stage, key_t key, output logic [`DFC_UPD_RSP_W-1:0] rsp);
@@ -252,8 +337,8 @@ module tb_update;
       rsp[`DFC_EXR_STASH_VIS+2*e+:2] = m_stash_vis[stage][e];
       rsp[`DFC_EXR_STASH_FREE+e] = (m_stash_vis[stage][e] == 2'b00);
     end
-    m_latch[stage][0] = b0;
-    m_latch[stage][1] = b1;
+    latch_bucket(stage, 0, b0);
+    latch_bucket(stage, 1, b1);
   endtask
 
   // Exact responses in flight
@@ -387,11 +472,32 @@ module tb_update;
           `DFC_UOP_EX_WRITE: begin
             bit move = (upd_vis_we == 2'b11);
             if (m_latch[s][t] != b) fail($sformatf("EX_WRITE to bucket %0d not latched", b));
-            if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
+            if (move) check_move_write(s, p, upd_data[`DFC_EXE_W-1:0], upd_vis_val);
+            else if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
             check_vis_write("EX_WRITE", upd_vis_we, move);
-            if (move && (upd_vis_val != 2'b11)) fail("move-back write without both bits");
+
+            // The whole latched word is written back, with the new entry merged in
+            for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
+              if ((ww != w) && m_latch_held[s][t][ww]) begin
+                m_ex[place_index(s, t, b, ww)] = m_latch_word[s][t][ww];
+              end
+            end
+            m_latch_word[s][t][w] = upd_data[`DFC_EXE_W-1:0];
+            m_latch_held[s][t][w] = 1;
             m_ex[p] = upd_data[`DFC_EXE_W-1:0];
             m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+          end
+          `DFC_UOP_EX_READ: begin
+            for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
+              int q = place_index(s, t, b, ww);
+              rsp[`DFC_EXE_W*ww+:`DFC_EXE_W] = m_ex.exists(q) ? m_ex[q] :
+                  {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                   $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                   $urandom(), $urandom()};
+              rsp[`DFC_EX_WAYS*`DFC_EXE_W+2*ww+:2] = model_place_vis(q);
+            end
+            latch_bucket(s, t, b);
+            respond = 1;
           end
           `DFC_UOP_EX_VIS: begin
             check_vis_write("EX_VIS", upd_vis_we, 0);
@@ -437,6 +543,38 @@ module tb_update;
         if (respond) begin
           rsp_q.push_back(rsp);
           rsp_due_q.push_back(cycle + `DFC_EX_LAT - 1);
+        end
+      end
+      `DFC_TGT_CNTMTR: begin
+        post_ops++;
+        last_post_op_cycle = cycle;
+        if (upd_vis_we != 2'b00) fail("counter or meter op writes visibility");
+        if (upd_op == `DFC_UOP_CNT_READ) begin
+          int index = int'(upd_addr[13:0]);
+          if (upd_addr[15:14] != 2'b00) fail($sformatf("counter read address %h", upd_addr));
+          if (!m_cnt.exists(index)) m_cnt[index] = counter_start(index);
+          rsp_q.push_back(`DFC_UPD_RSP_W'(m_cnt[index]));
+          rsp_due_q.push_back(cycle + $urandom_range(8, 4));
+          if (upd_data[0]) m_cnt[index] = '0;
+        end else if (upd_op == `DFC_UOP_MTR_WRITE) begin
+          if (upd_addr[15:10] != '0) fail($sformatf("meter write address %h", upd_addr));
+          m_mtr[upd_addr[9:0]] = upd_data[MTR_CFG_W-1:0];
+        end else begin
+          fail($sformatf("unknown counter and meter op %0d", upd_op));
+        end
+      end
+      `DFC_TGT_RSS: begin
+        int c = int'(upd_addr[5:0]);
+        post_ops++;
+        last_post_op_cycle = cycle;
+        if (upd_vis_we != 2'b00) fail("RSS op writes visibility");
+        if (upd_op == `DFC_UOP_RSS_KEY) begin
+          m_rss_key[c]  = upd_data[319:0];
+          m_rss_type[c] = upd_data[327:320];
+        end else if (upd_op == `DFC_UOP_RSS_TABLE) begin
+          m_rss_table[c][upd_addr[8:6]] = upd_data[191:0];
+        end else begin
+          fail($sformatf("unknown RSS op %0d", upd_op));
         end
       end
       default: fail($sformatf("update op to target %0d", upd_target));
@@ -499,9 +637,12 @@ module tb_update;
     bit ready;
     ready = 0;
     stage_at = AT_STAGE0 + `DFC_STAGE_LAT * int'(upd_stage);
-    if (!rst && upd_valid && (int'(upd_stage) < NUM_STAGES || upd_target == `DFC_TGT_COMPRESS)) begin
+    if (!rst && upd_valid && (int'(upd_stage) < NUM_STAGES || upd_target == `DFC_TGT_COMPRESS ||
+                              upd_target == `DFC_TGT_CNTMTR || upd_target == `DFC_TGT_RSS)) begin
       case (upd_target)
         `DFC_TGT_COMPRESS: ready = marker_at(AT_COMPRESS);
+        `DFC_TGT_CNTMTR:   ready = marker_at(AT_POST);
+        `DFC_TGT_RSS:      ready = marker_at(AT_POST);
         `DFC_TGT_KEYBUILD: ready = marker_at(stage_at);
         `DFC_TGT_EXACT:    ready = marker_at(stage_at + AT_EXACT);
         `DFC_TGT_WCAM:     ready = marker_at(stage_at + AT_WCAM);
@@ -548,6 +689,7 @@ module tb_update;
 
       if (view_copy) begin
         view_copies++;
+        last_view_copy_cycle = cycle;
         if (view_copy_epoch !== m_active) fail("view copy of the wrong epoch");
         if (cycle != switch_cycle + LATENCY) begin
           fail($sformatf(
@@ -609,6 +751,11 @@ module tb_update;
   entry_t r_stash[NUM_STAGES][STASH];
   logic [1:0] r_stash_vis[NUM_STAGES][STASH];
   logic r_active;
+  logic [127:0] r_cnt[int];
+  logic [MTR_CFG_W-1:0] r_mtr[METERS];
+  logic [319:0] r_rss_key[CONTEXTS];
+  logic [7:0] r_rss_type[CONTEXTS];
+  logic [191:0] r_rss_table[CONTEXTS][TABLE_GROUPS];
 
   task automatic reference_reset();
     for (int t = 0; t < `DFC_LPM_TABLES; t++) begin
@@ -634,6 +781,13 @@ module tb_update;
     r_ex.delete();
     r_ex_vis.delete();
     r_active = 1'b0;
+    r_cnt.delete();
+    for (int m = 0; m < METERS; m++) r_mtr[m] = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      r_rss_key[c]  = '0;
+      r_rss_type[c] = '0;
+      for (int g = 0; g < TABLE_GROUPS; g++) r_rss_table[c][g] = '0;
+    end
   endtask
 
   function automatic logic [1:0] ref_place_vis(int p);
@@ -675,10 +829,11 @@ module tb_update;
     known = 1;
     case (b0[7:0])
       `DFC_OP_NOP, `DFC_OP_DEFAULT, `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE,
-      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT:
+      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT, `DFC_OP_CNT_READ:
       return 1;
       `DFC_OP_PROFILE: return 4;
-      `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE: return 2;
+      `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_TABLE: return 2;
+      `DFC_OP_RSS_KEY: return 3;
       `DFC_OP_WC_BURST: return 1 + 2 * int'(b0[86:80]);
       default: begin
         known = 0;
@@ -731,6 +886,11 @@ module tb_update;
         if ((int'(b0[68:64]) >= SEGMENTS) || (int'(b0[76:72]) >= SEGMENTS)) return 1;
       end
       `DFC_OP_EX_INSERT: return action_bad(beats[1][223:128], stage);
+      `DFC_OP_MTR_CONFIG: begin
+        if (b0[82] && ((beats[1][95:64] == 0) || (beats[1][127:96] == 0))) return 1;
+      end
+      `DFC_OP_RSS_KEY: if (b0[79:76] != 0) return 1;
+      `DFC_OP_RSS_TABLE: if (b0[75:72] != 0) return 1;
       default: return 0;
     endcase
     return 0;
@@ -783,7 +943,7 @@ module tb_update;
 
   // Execute one command on the reference and give its completion
   task automatic reference_exec(beat_t beats[$], output logic [7:0] status,
-                                output logic [31:0] info);
+                                output logic [31:0] info, output logic [127:0] data);
     beat_t b0 = beats[0];
     logic [7:0] op = b0[7:0];
     int stage = int'(b0[33:32]);
@@ -792,9 +952,9 @@ module tb_update;
     int want;
     status = `DFC_ST_OK;
     info   = '0;
+    data   = '0;
     want   = expected_beats(b0, known);
-    if (!known || (op inside {`DFC_OP_CNT_READ, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_KEY,
-                              `DFC_OP_RSS_TABLE})) begin
+    if (!known) begin
       status = `DFC_ST_BAD_OPCODE;
       return;
     end
@@ -952,6 +1112,18 @@ module tb_update;
         expected_times.push_back(b0[127:64]);
         reference_commit();
       end
+      `DFC_OP_CNT_READ: begin
+        int index = int'({b0[65:64], b0[83:72]});
+        if (!r_cnt.exists(index)) r_cnt[index] = counter_start(index);
+        data = r_cnt[index];
+        if (b0[88]) r_cnt[index] = '0;
+      end
+      `DFC_OP_MTR_CONFIG: r_mtr[b0[73:64]] = {b0[82:80], beats[1][127:0]};
+      `DFC_OP_RSS_KEY: begin
+        r_rss_key[b0[69:64]]  = {beats[2][63:0], beats[1]};
+        r_rss_type[b0[69:64]] = b0[79:72];
+      end
+      `DFC_OP_RSS_TABLE: r_rss_table[b0[69:64]][b0[78:76]] = beats[1][191:0];
       default: begin
       end
     endcase
@@ -1017,17 +1189,19 @@ module tb_update;
           checks++;
           if ((m_cpl_tdata[7:0] !== want.opcode) || (m_cpl_tdata[15:8] !== want.status) ||
               (m_cpl_tdata[31:16] !== want.tag) || (m_cpl_tdata[63:32] !== want.info) ||
-              (m_cpl_tdata[255:64] !== '0)) begin
+              (m_cpl_tdata[191:64] !== want.data) || (m_cpl_tdata[255:192] !== '0)) begin
             fail($sformatf(
-                 "completion op %h status %0d tag %0d info %h, expected op %h status %0d tag %0d info %h",
+                 "completion op %h status %0d tag %0d info %h data %h, expected op %h status %0d tag %0d info %h data %h",
                  m_cpl_tdata[7:0],
                  m_cpl_tdata[15:8],
                  m_cpl_tdata[31:16],
                  m_cpl_tdata[63:32],
+                 m_cpl_tdata[191:64],
                  want.opcode,
                  want.status,
                  want.tag,
-                 want.info
+                 want.info,
+                 want.data
                  ));
           end
         end
@@ -1043,11 +1217,13 @@ module tb_update;
   task automatic send(beat_t beats[$], output logic [7:0] status);
     completion_t want;
     logic [31:0] info;
-    reference_exec(beats, status, info);
+    logic [127:0] data;
+    reference_exec(beats, status, info, data);
     want.opcode = beats[0][7:0];
     want.status = status;
     want.tag = beats[0][31:16];
     want.info = info;
+    want.data = data;
     expected_q.push_back(want);
     expected_done++;
     if (status != `DFC_ST_OK) expected_err[status-1]++;
@@ -1162,6 +1338,21 @@ module tb_update;
     foreach (m_ex_vis[p]) begin
       if ((m_ex_vis[p] != 2'b00) && (ref_place_vis(p) == 2'b00)) begin
         fail($sformatf("%s: exact place %0d visible in the table only", where, p));
+      end
+    end
+    foreach (r_cnt[i]) begin
+      if (!m_cnt.exists(i) || (m_cnt[i] !== r_cnt[i]))
+        fail($sformatf("%s: counter pair %0d", where, i));
+    end
+    for (int m = 0; m < METERS; m++) begin
+      if (m_mtr[m] !== r_mtr[m]) fail($sformatf("%s: meter %0d configuration", where, m));
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if ((m_rss_key[c] !== r_rss_key[c]) || (m_rss_type[c] !== r_rss_type[c]))
+        fail($sformatf("%s: RSS context %0d key or hash type", where, c));
+      for (int g = 0; g < TABLE_GROUPS; g++) begin
+        if (m_rss_table[c][g] !== r_rss_table[c][g])
+          fail($sformatf("%s: RSS context %0d entries %0d to %0d", where, c, 16 * g, 16 * g + 15));
       end
     end
     checks++;
@@ -1311,6 +1502,63 @@ module tb_update;
     beats = {b0};
   endfunction
 
+  function automatic void cmd_cnt_read(ref beat_t beats[$], input int bank, input int index,
+                                       input bit clear);
+    beat_t b0 = header(`DFC_OP_CNT_READ, 1, $urandom_range(3));
+    b0[65:64] = 2'(bank);
+    b0[83:72] = 12'(index);
+    b0[88] = clear;
+    beats = {b0};
+  endfunction
+
+  function automatic void cmd_mtr_config(ref beat_t beats[$], input int meter, input bit aware,
+                                         input bit drop_red, input bit enable,
+                                         input logic [127:0] rates);
+    beat_t b0 = header(`DFC_OP_MTR_CONFIG, 2, $urandom_range(3));
+    beat_t b1 = '0;
+    b0[73:64] = 10'(meter);
+    b0[80] = aware;
+    b0[81] = drop_red;
+    b0[82] = enable;
+    b1[127:0] = rates;
+    beats = {b0, b1};
+  endfunction
+
+  function automatic logic [127:0] random_rates();
+    logic [127:0] rates = {$urandom(), $urandom(), $urandom(), $urandom()};
+    if (rates[95:64] == 0) rates[64] = 1'b1;
+    if (rates[127:96] == 0) rates[96] = 1'b1;
+    return rates;
+  endfunction
+
+  function automatic void cmd_rss_key(ref beat_t beats[$], input int context_id,
+                                      input logic [7:0] hash_type, input logic [319:0] key);
+    beat_t b0 = header(`DFC_OP_RSS_KEY, 3, $urandom_range(3));
+    beat_t b1 = key[255:0];
+    beat_t b2 = {192'd0, key[319:256]};
+    b0[69:64] = 6'(context_id);
+    b0[79:72] = hash_type;
+    beats = {b0, b1, b2};
+  endfunction
+
+  function automatic logic [319:0] random_key();
+    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+            $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic void cmd_rss_table(ref beat_t beats[$], input int context_id,
+                                        input int first, input logic [191:0] queues);
+    beat_t b0 = header(`DFC_OP_RSS_TABLE, 2, $urandom_range(3));
+    beat_t b1 = {64'd0, queues};
+    b0[69:64] = 6'(context_id);
+    b0[78:72] = 7'(first);
+    beats = {b0, b1};
+  endfunction
+
+  function automatic logic [191:0] random_queues();
+    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
   function automatic key_t key_for(int bucket0, int bucket1);
     key_t key = {
       $urandom(),
@@ -1383,16 +1631,16 @@ module tb_update;
     end
     b0 = header(`DFC_OP_CNT_READ, 1, 0);
     beats = {b0};
-    expect_status(beats, `DFC_ST_BAD_OPCODE, "CNT_READ");
+    expect_status(beats, `DFC_ST_OK, "CNT_READ");
     b0 = header(`DFC_OP_MTR_CONFIG, 2, 0);
     beats = {b0, beat_t'(0)};
-    expect_status(beats, `DFC_ST_BAD_OPCODE, "MTR_CONFIG");
+    expect_status(beats, `DFC_ST_OK, "MTR_CONFIG");
     b0 = header(`DFC_OP_RSS_KEY, 3, 0);
     beats = {b0, beat_t'(0), beat_t'(0)};
-    expect_status(beats, `DFC_ST_BAD_OPCODE, "RSS_KEY");
+    expect_status(beats, `DFC_ST_OK, "RSS_KEY");
     b0 = header(`DFC_OP_RSS_TABLE, 5, 0);
     beats = {b0, beat_t'(0)};
-    expect_status(beats, `DFC_ST_BAD_OPCODE, "RSS_TABLE with a wrong count");
+    expect_status(beats, `DFC_ST_BAD_BEATS, "RSS_TABLE with a wrong count");
     drain();
   endtask
 
@@ -1826,6 +2074,85 @@ module tb_update;
     stall_percent = 20;
   endtask
 
+  task automatic test_post_commands();
+    beat_t beats[$];
+    int ops_before;
+    longint unsigned at;
+    $display("[%0d] test: counter reads, meter and RSS configuration", cycle);
+
+    // Counter reads with and without clear, in every bank
+    for (int bank = 0; bank < 4; bank++) begin
+      int index = $urandom_range(COUNTERS - 1);
+      cmd_cnt_read(beats, bank, index, 0);
+      expect_status(beats, `DFC_ST_OK, "counter read");
+      cmd_cnt_read(beats, bank, index, 1);
+      expect_status(beats, `DFC_ST_OK, "counter read and clear");
+      cmd_cnt_read(beats, bank, index, 0);
+      expect_status(beats, `DFC_ST_OK, "counter read after clear");
+    end
+    cmd_cnt_read(beats, 3, COUNTERS - 1, 1);
+    expect_status(beats, `DFC_ST_OK, "last counter");
+    cmd_cnt_read(beats, 0, 0, 0);
+    beats[0][15:8] = 8'd2;
+    expect_status(beats, `DFC_ST_BAD_BEATS, "counter read with a wrong count");
+
+    // Meter configuration and its burst checks
+    cmd_mtr_config(beats, 0, 0, 0, 1, random_rates());
+    expect_status(beats, `DFC_ST_OK, "meter 0");
+    cmd_mtr_config(beats, METERS - 1, 1, 1, 1, random_rates());
+    expect_status(beats, `DFC_ST_OK, "last meter, aware and dropping red");
+    cmd_mtr_config(beats, 5, 1, 0, 1, {32'd100, 32'd0, 32'd7, 32'd3});
+    expect_status(beats, `DFC_ST_BAD_ARG, "enabled meter with CBS 0");
+    cmd_mtr_config(beats, 5, 0, 0, 1, {32'd0, 32'd100, 32'd7, 32'd3});
+    expect_status(beats, `DFC_ST_BAD_ARG, "enabled meter with PBS 0");
+    cmd_mtr_config(beats, 5, 0, 1, 0, 128'd0);
+    expect_status(beats, `DFC_ST_OK, "disabled meter with no bursts");
+    cmd_mtr_config(beats, 6, 0, 0, 1, random_rates());
+    void'(beats.pop_back());
+    expect_status(beats, `DFC_ST_BAD_BEATS, "meter with tlast early");
+
+    // RSS keys, hash types and indirection entries
+    cmd_rss_key(beats, 0, 8'h0f, random_key());
+    expect_status(beats, `DFC_ST_OK, "RSS key of context 0");
+    cmd_rss_key(beats, CONTEXTS - 1, 8'h05, random_key());
+    expect_status(beats, `DFC_ST_OK, "RSS key of the last context");
+    for (int bit_index = 4; bit_index < 8; bit_index++) begin
+      cmd_rss_key(beats, 9, 8'(1 << bit_index), random_key());
+      expect_status(beats, `DFC_ST_BAD_ARG, "RSS hash type with a reserved bit");
+    end
+    cmd_rss_key(beats, 9, 8'h03, random_key());
+    beats.push_back('0);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "RSS key with four beats");
+    cmd_rss_table(beats, 0, 0, random_queues());
+    expect_status(beats, `DFC_ST_OK, "RSS entries 0 to 15");
+    cmd_rss_table(beats, CONTEXTS - 1, 112, random_queues());
+    expect_status(beats, `DFC_ST_OK, "RSS entries 112 to 127");
+    cmd_rss_table(beats, 3, 8, random_queues());
+    expect_status(beats, `DFC_ST_BAD_ARG, "RSS entries from 8");
+    cmd_rss_table(beats, 3, 127, random_queues());
+    expect_status(beats, `DFC_ST_BAD_ARG, "RSS entries from 127");
+    drain();
+    compare_tables("counter, meter and RSS commands");
+
+    // A later command waits for the commit before it reaches the bus
+    ops_before = post_ops;
+    at = time_ns + 300;
+    cmd_commit(beats, at);
+    expect_status(beats, `DFC_ST_OK, "commit before a counter read");
+    cmd_cnt_read(beats, 1, 77, 1);
+    expect_status(beats, `DFC_ST_OK, "counter read behind a commit");
+    cmd_rss_table(beats, 4, 32, random_queues());
+    expect_status(beats, `DFC_ST_OK, "RSS entries behind a commit");
+    drain();
+    checks++;
+    if (post_ops != ops_before + 2) begin
+      fail($sformatf("%0d counter and RSS ops behind the commit, expected 2", post_ops - ops_before));
+    end else if (last_post_op_cycle <= last_view_copy_cycle) begin
+      fail("an op behind a commit reached the bus before the view copy");
+    end
+    compare_tables("counter and RSS ops behind a commit");
+  endtask
+
   task automatic test_random(int commands);
     beat_t beats[$];
     logic [7:0] status;
@@ -1837,7 +2164,7 @@ module tb_update;
     for (int i = 0; i < commands; i++) begin
       int stage = $urandom_range(NUM_STAGES - 1);
       case ($urandom_range(
-          14
+          18
       ))
         0: cmd_nop(beats);
         1: cmd_profile(beats, stage, $urandom_range(15), random_profile());
@@ -1864,6 +2191,15 @@ module tb_update;
                   random_action(stage));
         12: cmd_exact(beats, `DFC_OP_EX_DELETE, stage, pool[$urandom_range(pool.size()-1)], '0);
         13: cmd_commit(beats, time_ns + $urandom_range(600));
+        14: cmd_cnt_read(beats, $urandom_range(3), $urandom_range(7), $urandom_range(1));
+        15: begin
+          logic [127:0] rates = random_rates();
+          if ($urandom_range(3) == 0) rates[64+32*$urandom_range(1)+:32] = '0;
+          cmd_mtr_config(beats, $urandom_range(7), $urandom_range(1), $urandom_range(1),
+                         $urandom_range(1), rates);
+        end
+        16: cmd_rss_key(beats, $urandom_range(7), 8'($urandom_range(31)), random_key());
+        17: cmd_rss_table(beats, $urandom_range(7), $urandom_range(127), random_queues());
         default: begin
           cmd_burst(beats, stage, $urandom_range(3), $urandom_range(63), $urandom_range(3, 1));
           if ($urandom_range(1)) beats[0][15:8] = beats[0][15:8] + 8'd2;
@@ -1936,6 +2272,9 @@ module tb_update;
     m_cpl_tready = 1'b0;
     row_writes_in_commit = 0;
     view_copies = 0;
+    post_ops = 0;
+    last_post_op_cycle = 0;
+    last_view_copy_cycle = 0;
     bus_ops = 0;
     switch_cycle = 0;
     apply_reset(4);
@@ -1950,6 +2289,7 @@ module tb_update;
     test_wildcard();
     test_exact();
     test_commit_overlap();
+    test_post_commands();
     compare_events("directed tests");
     apply_reset(2);
     measure_rate(0, 10, 80.0);
