@@ -29,7 +29,9 @@ module dfc_lpm_table #(
 
   localparam ENTRIES = `DFC_LPM_ENTRIES;
   localparam LENGTH_W = $clog2(WIDTH + 1);
-  localparam NODES = 2 * ENTRIES - 1;
+  localparam GROUP_SIZE = 4;
+  localparam GROUPS = ENTRIES / GROUP_SIZE;
+  localparam NODES = 2 * GROUPS - 1;
   localparam [7:0] MAX_LENGTH = WIDTH[7:0];
 
   // Entries
@@ -44,11 +46,13 @@ module dfc_lpm_table #(
   reg                     field_valid_reg;
   reg                     epoch_reg;
   reg     [  ENTRIES-1:0] match_next;
-  reg     [  ENTRIES-1:0] match_reg;
+  reg     [   GROUPS-1:0] group_hit_reg;
+  reg     [ LENGTH_W-1:0] group_length_reg[ 0:GROUPS-1];
+  reg     [  CLASS_W-1:0] group_class_reg [ 0:GROUPS-1];
   reg     [  CLASS_W-1:0] class_code_next;
   reg     [  CLASS_W-1:0] class_code_reg;
 
-  // Selection tree, leaves at ENTRIES-1 and up
+  // Selection tree over the group winners, leaves at GROUPS-1 and up
   reg                     node_hit        [  0:NODES-1];
   reg     [ LENGTH_W-1:0] node_length     [  0:NODES-1];
   reg     [  CLASS_W-1:0] node_class      [  0:NODES-1];
@@ -58,6 +62,7 @@ module dfc_lpm_table #(
   integer                 e;
   integer                 n;
   integer                 p;
+  genvar grp;
 
   assign class_code = class_code_reg;
   assign vis = vis_reg;
@@ -115,18 +120,55 @@ module dfc_lpm_table #(
     end
   end
 
-  always @(posedge clk) begin
-    match_reg <= match_next;
-  end
+  // Pick the longest match of each group of four, lower entry on a tie. Length
+  // and class are taken a cycle before the final pick, which is safe because
+  // contents are written only into entries invisible in both epochs.
+  generate
+    for (grp = 0; grp < GROUPS; grp = grp + 1) begin : g_group
+      localparam BASE = GROUP_SIZE * grp;
 
-  // Pick the longest match, lower entry on a tie
-  always @* begin
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      node_hit[ENTRIES-1+e]    = match_reg[e];
-      node_length[ENTRIES-1+e] = length_reg[e];
-      node_class[ENTRIES-1+e]  = class_reg[e];
+      wire       low_second_longer;
+      wire       high_second_longer;
+      wire [3:0] high_longer;
+      wire       low_hit;
+      wire       high_hit;
+      wire       low_pick;
+      wire       high_pick;
+      wire       take_high;
+      wire [1:0] winner;
+
+      // Rank the stored lengths beside the compare
+      assign low_second_longer  = length_reg[BASE+1] > length_reg[BASE];
+      assign high_second_longer = length_reg[BASE+3] > length_reg[BASE+2];
+      assign high_longer[0]     = length_reg[BASE+2] > length_reg[BASE];
+      assign high_longer[1]     = length_reg[BASE+2] > length_reg[BASE+1];
+      assign high_longer[2]     = length_reg[BASE+3] > length_reg[BASE];
+      assign high_longer[3]     = length_reg[BASE+3] > length_reg[BASE+1];
+
+      // Pick within each pair, then between the pairs
+      assign low_hit            = match_next[BASE] || match_next[BASE+1];
+      assign high_hit           = match_next[BASE+2] || match_next[BASE+3];
+      assign low_pick           = match_next[BASE+1] && (!match_next[BASE] || low_second_longer);
+      assign high_pick          = match_next[BASE+3] && (!match_next[BASE+2] || high_second_longer);
+      assign take_high          = high_hit && (!low_hit || high_longer[{high_pick, low_pick}]);
+      assign winner             = take_high ? {1'b1, high_pick} : {1'b0, low_pick};
+
+      always @(posedge clk) begin
+        group_hit_reg[grp]    <= low_hit || high_hit;
+        group_length_reg[grp] <= length_reg[BASE+winner];
+        group_class_reg[grp]  <= class_reg[BASE+winner];
+      end
     end
-    for (n = ENTRIES - 2; n >= 0; n = n - 1) begin
+  endgenerate
+
+  // Pick the longest group winner, lower group on a tie
+  always @* begin
+    for (e = 0; e < GROUPS; e = e + 1) begin
+      node_hit[GROUPS-1+e]    = group_hit_reg[e];
+      node_length[GROUPS-1+e] = group_length_reg[e];
+      node_class[GROUPS-1+e]  = group_class_reg[e];
+    end
+    for (n = GROUPS - 2; n >= 0; n = n - 1) begin
       if (node_hit[2*n+2] && (!node_hit[2*n+1] || node_length[2*n+2] > node_length[2*n+1])) begin
         node_length[n] = node_length[2*n+2];
         node_class[n]  = node_class[2*n+2];
