@@ -172,8 +172,6 @@ module tb_update;
   entry_t m_stash[NUM_STAGES][STASH];
   logic [1:0] m_stash_vis[NUM_STAGES][STASH];
   int m_latch[NUM_STAGES][2];
-  entry_t m_latch_word[NUM_STAGES][2][`DFC_EX_WAYS];
-  bit m_latch_held[NUM_STAGES][2][`DFC_EX_WAYS];
   logic m_active;
   logic [127:0] m_cnt[int];
   logic [MTR_CFG_W-1:0] m_mtr[METERS];
@@ -260,58 +258,6 @@ module tb_update;
     if (we[m_active] && !move) fail($sformatf("%s changes the active epoch's view", what));
   endtask
 
-  // Keep the word of a bucket as the table latch does, for the merge of the next write
-  task automatic latch_bucket(int stage, int table_id, int bucket);
-    m_latch[stage][table_id] = bucket;
-    for (int w = 0; w < `DFC_EX_WAYS; w++) begin
-      int p = place_index(stage, table_id, bucket, w);
-      m_latch_held[stage][table_id][w] = m_ex.exists(p);
-      m_latch_word[stage][table_id][w] = m_ex.exists(p) ? m_ex[p] : '0;
-    end
-  endtask
-
-  // Another place of the stage holding the same key and action with the given visibility
-  function automatic bit copy_elsewhere(int stage, int skip, entry_t entry, logic [1:0] vis);
-    for (int t = 0; t < 2; t++) begin
-      for (int b = 0; b < EX_BUCKETS; b++) begin
-        for (int w = 0; w < `DFC_EX_WAYS; w++) begin
-          int q = place_index(stage, t, b, w);
-          if ((q != skip) && m_ex.exists(q) && (model_place_vis(q) == vis) &&
-              (m_ex[q][`DFC_EXE_ALT-1:0] === entry[`DFC_EXE_ALT-1:0])) begin
-            return 1;
-          end
-        end
-      end
-    end
-    return 0;
-  endfunction
-
-  // Check a write into a way that a lookup may still find. Only a move may do it: the
-  // entry it replaces must already have its copy elsewhere, and the entry written must be
-  // either a copy of a visible entry with its own bits or a new key visible in the shadow
-  // epoch only.
-  task automatic check_move_write(int stage, int p, entry_t entry, logic [1:0] vis_val);
-    key_t key = entry[`DFC_EXE_KEY+:`DFC_EX_KEY_W];
-    bit copy = copy_elsewhere(stage, p, entry, vis_val);
-    if ((model_place_vis(p) != 2'b00) && !copy_elsewhere(stage, p, m_ex[p], model_place_vis(p))) begin
-      fail($sformatf("move overwrites place %0d, whose entry has no copy", p));
-    end
-    if (!copy) begin
-      if (vis_val != onehot(!m_active)) begin
-        fail($sformatf("write of a new key with visibility %b", vis_val));
-      end
-      for (int t = 0; t < 2; t++) begin
-        for (int w = 0; w < `DFC_EX_WAYS; w++) begin
-          int q = place_index(stage, t, bucket_of(key, t), w);
-          if ((q != p) && m_ex.exists(q) && (m_ex[q][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) &&
-              model_place_vis(q)[!m_active]) begin
-            fail("new key written while the key is visible in the shadow epoch");
-          end
-        end
-      end
-    end
-  endtask
-
   task automatic model_search(int stage, key_t key, output logic [`DFC_UPD_RSP_W-1:0] rsp);
     int b0 = bucket_of(key, 0);
     int b1 = bucket_of(key, 1);
@@ -337,8 +283,8 @@ module tb_update;
       rsp[`DFC_EXR_STASH_VIS+2*e+:2] = m_stash_vis[stage][e];
       rsp[`DFC_EXR_STASH_FREE+e] = (m_stash_vis[stage][e] == 2'b00);
     end
-    latch_bucket(stage, 0, b0);
-    latch_bucket(stage, 1, b1);
+    m_latch[stage][0] = b0;
+    m_latch[stage][1] = b1;
   endtask
 
   // Exact responses in flight
@@ -472,32 +418,11 @@ module tb_update;
           `DFC_UOP_EX_WRITE: begin
             bit move = (upd_vis_we == 2'b11);
             if (m_latch[s][t] != b) fail($sformatf("EX_WRITE to bucket %0d not latched", b));
-            if (move) check_move_write(s, p, upd_data[`DFC_EXE_W-1:0], upd_vis_val);
-            else if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
+            if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
             check_vis_write("EX_WRITE", upd_vis_we, move);
-
-            // The whole latched word is written back, with the new entry merged in
-            for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
-              if ((ww != w) && m_latch_held[s][t][ww]) begin
-                m_ex[place_index(s, t, b, ww)] = m_latch_word[s][t][ww];
-              end
-            end
-            m_latch_word[s][t][w] = upd_data[`DFC_EXE_W-1:0];
-            m_latch_held[s][t][w] = 1;
+            if (move && (upd_vis_val != 2'b11)) fail("move-back write without both bits");
             m_ex[p] = upd_data[`DFC_EXE_W-1:0];
             m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
-          end
-          `DFC_UOP_EX_READ: begin
-            for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
-              int q = place_index(s, t, b, ww);
-              rsp[`DFC_EXE_W*ww+:`DFC_EXE_W] = m_ex.exists(q) ? m_ex[q] :
-                  {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                   $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                   $urandom(), $urandom()};
-              rsp[`DFC_EX_WAYS*`DFC_EXE_W+2*ww+:2] = model_place_vis(q);
-            end
-            latch_bucket(s, t, b);
-            respond = 1;
           end
           `DFC_UOP_EX_VIS: begin
             check_vis_write("EX_VIS", upd_vis_we, 0);
