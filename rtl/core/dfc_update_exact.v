@@ -5,30 +5,30 @@
 module dfc_update_exact #(
     parameter NUM_STAGES = 4
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
-    input  wire                       start_insert,
-    input  wire                       start_delete,
-    input  wire                       start_move,
-    input  wire [                1:0] start_stage,
-    input  wire [  `DFC_EX_KEY_W-1:0] key,
-    input  wire [     `DFC_ACT_W-1:0] action,
-    input  wire                       shadow_epoch,
-    output wire                       done,
-    output wire [                7:0] status,
-    output wire [               31:0] info,
-    output wire                       req_valid,
-    output wire [     `DFC_TGT_W-1:0] req_target,
-    output wire [                1:0] req_stage,
-    output reg  [  `DFC_UPD_OP_W-1:0] req_op,
-    output reg  [`DFC_UPD_ADDR_W-1:0] req_addr,
-    output reg  [                1:0] req_vis_we,
-    output reg  [                1:0] req_vis_val,
-    output wire [`DFC_UPD_MASK_W-1:0] req_mask,
-    output reg  [`DFC_UPD_DATA_W-1:0] req_data,
-    input  wire                       req_done,
-    input  wire                       rsp_valid,
-    input  wire [   `DFC_EXE_W+2-1:0] rsp_data
+    input  wire                                              clk,
+    input  wire                                              rst,
+    input  wire                                              start_insert,
+    input  wire                                              start_delete,
+    input  wire                                              start_move,
+    input  wire [                                       1:0] start_stage,
+    input  wire [                         `DFC_EX_KEY_W-1:0] key,
+    input  wire [                            `DFC_ACT_W-1:0] action,
+    input  wire                                              shadow_epoch,
+    output wire                                              done,
+    output wire [                                       7:0] status,
+    output wire [                                      31:0] info,
+    output wire                                              req_valid,
+    output wire [                            `DFC_TGT_W-1:0] req_target,
+    output wire [                                       1:0] req_stage,
+    output reg  [                         `DFC_UPD_OP_W-1:0] req_op,
+    output reg  [                       `DFC_UPD_ADDR_W-1:0] req_addr,
+    output reg  [                                       1:0] req_vis_we,
+    output reg  [                                       1:0] req_vis_val,
+    output wire [                       `DFC_UPD_MASK_W-1:0] req_mask,
+    output reg  [                       `DFC_UPD_DATA_W-1:0] req_data,
+    input  wire                                              req_done,
+    input  wire                                              rsp_valid,
+    input  wire [`DFC_EX_WAYS*`DFC_EXE_W+2*`DFC_EX_WAYS-1:0] rsp_data
 );
 
   localparam STASH = `DFC_EX_STASH;
@@ -43,24 +43,25 @@ module dfc_update_exact #(
   localparam [1:0] PLACE_TABLE1 = 2'd1;
   localparam [1:0] PLACE_STASH = 2'd2;
 
-  localparam [3:0] X_IDLE = 4'd0;
-  localparam [3:0] X_SEARCH = 4'd1;
-  localparam [3:0] X_SEARCH_WAIT = 4'd2;
-  localparam [3:0] X_DECIDE = 4'd3;
-  localparam [3:0] X_WRITE = 4'd4;
-  localparam [3:0] X_DONE = 4'd5;
-  localparam [3:0] M_STAGE = 4'd6;
-  localparam [3:0] M_SCAN = 4'd7;
-  localparam [3:0] M_SCAN_WAIT = 4'd8;
-  localparam [3:0] M_NEXT = 4'd9;
-  localparam [3:0] M_READ = 4'd10;
-  localparam [3:0] M_READ_WAIT = 4'd11;
-  localparam [3:0] M_SEARCH = 4'd12;
-  localparam [3:0] M_SEARCH_WAIT = 4'd13;
-  localparam [3:0] M_WRITE = 4'd14;
-  localparam [3:0] M_CLEAR = 4'd15;
+  localparam [4:0] X_IDLE = 5'd0;
+  localparam [4:0] X_SEARCH = 5'd1;
+  localparam [4:0] X_SEARCH_WAIT = 5'd2;
+  localparam [4:0] X_DECIDE = 5'd3;
+  localparam [4:0] X_WRITE = 5'd4;
+  localparam [4:0] X_DONE = 5'd5;
+  localparam [4:0] M_STAGE = 5'd6;
+  localparam [4:0] M_SCAN = 5'd7;
+  localparam [4:0] M_SCAN_WAIT = 5'd8;
+  localparam [4:0] M_NEXT = 5'd9;
+  localparam [4:0] M_READ = 5'd10;
+  localparam [4:0] M_READ_WAIT = 5'd11;
+  localparam [4:0] M_SEARCH = 5'd12;
+  localparam [4:0] M_SEARCH_WAIT = 5'd13;
+  localparam [4:0] M_WRITE = 5'd14;
+  localparam [4:0] M_CLEAR = 5'd15;
+  localparam [4:0] X_MOVE = 5'd16;
 
-  reg [             3:0] state_reg;
+  reg [             4:0] state_reg;
   reg                    insert_reg;
   reg [             1:0] stage_reg;
   // Search responses leave bits between the bucket fields unused
@@ -158,6 +159,50 @@ module dfc_update_exact #(
   assign live0_way = lowest4(way_live[0+:WAYS]);
   assign live1_way = lowest4(way_live[WAYS+:WAYS]);
 
+  // Displacement search when both buckets are full
+  wire                       mover_start;
+  wire                       mover_done;
+  wire                       mover_found;
+  wire                       mover_place_table;
+  wire [                1:0] mover_place_way;
+  wire [          BKT_W-1:0] mover_place_bucket;
+  wire                       mover_req_valid;
+  wire [  `DFC_UPD_OP_W-1:0] mover_req_op;
+  wire [`DFC_UPD_ADDR_W-1:0] mover_req_addr;
+  wire [                1:0] mover_req_vis_we;
+  wire [                1:0] mover_req_vis_val;
+  wire [     `DFC_EXE_W-1:0] mover_req_entry;
+  wire                       mover_active;
+
+  assign mover_active = (state_reg == X_MOVE);
+  assign mover_start = (state_reg == X_DECIDE) && insert_reg && !live0_any && !live1_any &&
+      !(|stash_live) && !free0_any && !free1_any;
+
+  dfc_update_mover u_mover (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (mover_start),
+      .bucket0     (bucket0),
+      .bucket1     (bucket1),
+      .key         (key),
+      .action      (action),
+      .shadow_epoch(shadow_epoch),
+      .done        (mover_done),
+      .found       (mover_found),
+      .place_table (mover_place_table),
+      .place_way   (mover_place_way),
+      .place_bucket(mover_place_bucket),
+      .req_valid   (mover_req_valid),
+      .req_op      (mover_req_op),
+      .req_addr    (mover_req_addr),
+      .req_vis_we  (mover_req_vis_we),
+      .req_vis_val (mover_req_vis_val),
+      .req_entry   (mover_req_entry),
+      .req_done    (req_done && mover_active),
+      .rsp_valid   (rsp_valid && mover_active),
+      .rsp_data    (rsp_data)
+  );
+
   // Sequence the ops of one command or of the stash move-back
   always @(posedge clk) begin
     if (rst) begin
@@ -216,14 +261,8 @@ module dfc_update_exact #(
               place_way_reg    <= free1_way;
               place_bucket_reg <= bucket1;
               place_alt_reg    <= bucket0;
-            end else if (|stash_free) begin
-              place_stash_reg  <= 1'b1;
-              place_way_reg    <= 2'd0;
-              place_bucket_reg <= {{(BKT_W - 4) {1'b0}}, lowest16(stash_free)};
-              place_alt_reg    <= bucket0;
             end else begin
-              status_reg <= `DFC_ST_STASH_FULL;
-              state_reg  <= X_DONE;
+              state_reg <= X_MOVE;
             end
           end else begin
             place_stash_reg <= 1'b0;
@@ -257,6 +296,29 @@ module dfc_update_exact #(
             };
             if (insert_reg && place_stash_reg) begin
               stash_dirty_reg[stage_reg] <= 1'b1;
+            end
+          end
+        end
+        X_MOVE: begin
+          if (mover_done) begin
+            if (mover_found) begin
+              state_reg <= X_DONE;
+              info_reg <= {
+                16'd0,
+                {(12 - BKT_W) {1'b0}},
+                mover_place_bucket,
+                mover_place_way,
+                mover_place_table ? PLACE_TABLE1 : PLACE_TABLE0
+              };
+            end else if (|stash_free) begin
+              state_reg        <= X_WRITE;
+              place_stash_reg  <= 1'b1;
+              place_way_reg    <= 2'd0;
+              place_bucket_reg <= {{(BKT_W - 4) {1'b0}}, lowest16(stash_free)};
+              place_alt_reg    <= bucket0;
+            end else begin
+              status_reg <= `DFC_ST_STASH_FULL;
+              state_reg  <= X_DONE;
             end
           end
         end
@@ -378,7 +440,7 @@ module dfc_update_exact #(
 
   assign req_valid = (state_reg == X_SEARCH) || (state_reg == X_WRITE) || (state_reg == M_SCAN) ||
       (state_reg == M_READ) || (state_reg == M_SEARCH) || (state_reg == M_CLEAR) ||
-      ((state_reg == M_WRITE) && (free0_any || free1_any));
+      ((state_reg == M_WRITE) && (free0_any || free1_any)) || (mover_active && mover_req_valid);
   assign req_target = `DFC_TGT_EXACT;
   assign req_stage = stage_reg;
   assign req_mask = {`DFC_UPD_MASK_W{1'b0}};
@@ -422,6 +484,13 @@ module dfc_update_exact #(
         req_vis_we = 2'b11;
         req_vis_val = 2'b11;
         req_data[0+:`DFC_EXE_W] = moved_entry;
+      end
+      X_MOVE: begin
+        req_op = mover_req_op;
+        req_addr = mover_req_addr;
+        req_vis_we = mover_req_vis_we;
+        req_vis_val = mover_req_vis_val;
+        req_data[0+:`DFC_EXE_W] = mover_req_entry;
       end
       M_CLEAR: begin
         req_op = `DFC_UOP_EX_STASH_VIS;

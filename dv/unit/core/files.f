@@ -28,6 +28,7 @@ rtl/core/dfc_stage.v
 rtl/core/dfc_update_decode.v
 rtl/core/dfc_update_burst_buf.v
 rtl/core/dfc_update_wc_writer.v
+rtl/core/dfc_update_mover.v
 rtl/core/dfc_update_exact.v
 rtl/core/dfc_update_seq.v
 rtl/core/dfc_update_cpl_fifo.v
