@@ -2,9 +2,11 @@
 rtl/core/dfc_update_decode.v
 rtl/core/dfc_update_burst_buf.v
 rtl/core/dfc_update_wc_writer.v
+rtl/core/dfc_update_mover.v
 rtl/core/dfc_update_exact.v
 rtl/core/dfc_update_seq.v
 rtl/core/dfc_update_cpl_fifo.v
 rtl/core/dfc_update.v
 dv/checkers/dfc_update_checker.sv
+dv/checkers/dfc_update_mover_checker.sv
 dv/unit/update/tb_update.sv

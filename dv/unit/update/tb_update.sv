@@ -21,7 +21,9 @@ module tb_update;
   localparam int STRIDES = `DFC_WC_STRIDES;
   localparam int ROWS = `DFC_WC_ROWS;
   localparam int STASH = `DFC_EX_STASH;
-  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int MOVER_READS = 64;
+  localparam int MOVER_MOVES = 8;
   localparam real CLOCK_MHZ = 320.0;
   localparam int NS_PER_CYCLE = 3;
 
@@ -172,6 +174,8 @@ module tb_update;
   entry_t m_stash[NUM_STAGES][STASH];
   logic [1:0] m_stash_vis[NUM_STAGES][STASH];
   int m_latch[NUM_STAGES][2];
+  entry_t m_latch_word[NUM_STAGES][2][`DFC_EX_WAYS];
+  bit m_latch_held[NUM_STAGES][2][`DFC_EX_WAYS];
   logic m_active;
   logic [127:0] m_cnt[int];
   logic [MTR_CFG_W-1:0] m_mtr[METERS];
@@ -258,6 +262,64 @@ module tb_update;
     if (we[m_active] && !move) fail($sformatf("%s changes the active epoch's view", what));
   endtask
 
+  // Keep the word of a bucket as the table latch does, for the merge of the next write
+  task automatic latch_bucket(int stage, int table_id, int bucket);
+    m_latch[stage][table_id] = bucket;
+    for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+      int p = place_index(stage, table_id, bucket, w);
+      m_latch_held[stage][table_id][w] = m_ex.exists(p);
+      m_latch_word[stage][table_id][w] = m_ex.exists(p) ? m_ex[p] : '0;
+    end
+  endtask
+
+  // Another place of the stage holding the same key and action with the given visibility
+  function automatic bit copy_elsewhere(int stage, int skip, entry_t entry, logic [1:0] vis);
+    for (int e = 0; e < STASH; e++) begin
+      if ((m_stash_vis[stage][e] == vis) &&
+          (m_stash[stage][e][`DFC_EXE_ALT-1:0] === entry[`DFC_EXE_ALT-1:0])) begin
+        return 1;
+      end
+    end
+    for (int t = 0; t < 2; t++) begin
+      for (int b = 0; b < EX_BUCKETS; b++) begin
+        for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+          int q = place_index(stage, t, b, w);
+          if ((q != skip) && m_ex.exists(q) && (model_place_vis(q) == vis) &&
+              (m_ex[q][`DFC_EXE_ALT-1:0] === entry[`DFC_EXE_ALT-1:0])) begin
+            return 1;
+          end
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Check a write into a way that a lookup may still find. Only a move may do it: the
+  // entry it replaces must already have its copy elsewhere, and the entry written must be
+  // either a copy of a visible entry with its own bits or a new key visible in the shadow
+  // epoch only.
+  task automatic check_move_write(int stage, int p, entry_t entry, logic [1:0] vis_val);
+    key_t key = entry[`DFC_EXE_KEY+:`DFC_EX_KEY_W];
+    bit copy = copy_elsewhere(stage, p, entry, vis_val);
+    if ((model_place_vis(p) != 2'b00) && !copy_elsewhere(stage, p, m_ex[p], model_place_vis(p))) begin
+      fail($sformatf("move overwrites place %0d, whose entry has no copy", p));
+    end
+    if (!copy) begin
+      if (vis_val != onehot(!m_active)) begin
+        fail($sformatf("write of a new key with visibility %b", vis_val));
+      end
+      for (int t = 0; t < 2; t++) begin
+        for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+          int q = place_index(stage, t, bucket_of(key, t), w);
+          if ((q != p) && m_ex.exists(q) && (m_ex[q][`DFC_EXE_KEY+:`DFC_EX_KEY_W] === key) &&
+              model_place_vis(q)[!m_active]) begin
+            fail("new key written while the key is visible in the shadow epoch");
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic model_search(int stage, key_t key, output logic [`DFC_UPD_RSP_W-1:0] rsp);
     int b0 = bucket_of(key, 0);
     int b1 = bucket_of(key, 1);
@@ -283,8 +345,8 @@ module tb_update;
       rsp[`DFC_EXR_STASH_VIS+2*e+:2] = m_stash_vis[stage][e];
       rsp[`DFC_EXR_STASH_FREE+e] = (m_stash_vis[stage][e] == 2'b00);
     end
-    m_latch[stage][0] = b0;
-    m_latch[stage][1] = b1;
+    latch_bucket(stage, 0, b0);
+    latch_bucket(stage, 1, b1);
   endtask
 
   // Exact responses in flight
@@ -418,11 +480,32 @@ module tb_update;
           `DFC_UOP_EX_WRITE: begin
             bit move = (upd_vis_we == 2'b11);
             if (m_latch[s][t] != b) fail($sformatf("EX_WRITE to bucket %0d not latched", b));
-            if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
+            if (move) check_move_write(s, p, upd_data[`DFC_EXE_W-1:0], upd_vis_val);
+            else if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
             check_vis_write("EX_WRITE", upd_vis_we, move);
-            if (move && (upd_vis_val != 2'b11)) fail("move-back write without both bits");
+
+            // The whole latched word is written back, with the new entry merged in
+            for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
+              if ((ww != w) && m_latch_held[s][t][ww]) begin
+                m_ex[place_index(s, t, b, ww)] = m_latch_word[s][t][ww];
+              end
+            end
+            m_latch_word[s][t][w] = upd_data[`DFC_EXE_W-1:0];
+            m_latch_held[s][t][w] = 1;
             m_ex[p] = upd_data[`DFC_EXE_W-1:0];
             m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+          end
+          `DFC_UOP_EX_READ: begin
+            for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
+              int q = place_index(s, t, b, ww);
+              rsp[`DFC_EXE_W*ww+:`DFC_EXE_W] = m_ex.exists(q) ? m_ex[q] :
+                  {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                   $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                   $urandom(), $urandom()};
+              rsp[`DFC_EX_WAYS*`DFC_EXE_W+2*ww+:2] = model_place_vis(q);
+            end
+            latch_bucket(s, t, b);
+            respond = 1;
           end
           `DFC_UOP_EX_VIS: begin
             check_vis_write("EX_VIS", upd_vis_we, 0);
@@ -676,6 +759,9 @@ module tb_update;
   entry_t r_stash[NUM_STAGES][STASH];
   logic [1:0] r_stash_vis[NUM_STAGES][STASH];
   logic r_active;
+  int mover_paths = 0;
+  int mover_moves = 0;
+  int mover_failures = 0;
   logic [127:0] r_cnt[int];
   logic [MTR_CFG_W-1:0] r_mtr[METERS];
   logic [319:0] r_rss_key[CONTEXTS];
@@ -866,6 +952,74 @@ module tb_update;
     end
   endtask
 
+  // Breadth-first displacement search: buckets are read in the order they are listed, at most
+  // MOVER_READS of them, and each full bucket lists the alternate bucket of each way unless it
+  // is listed already or its path has eight moves. The path is applied from its free end.
+  task automatic reference_mover(int stage, int buckets[2], entry_t entry, logic shadow,
+                                 output bit placed, output logic [31:0] info);
+    int node_table[$];
+    int node_bucket[$];
+    int node_parent[$];
+    int node_way[$];
+    int node_depth[$];
+    placed = 0;
+    info = '0;
+    node_table = {0, 1};
+    node_bucket = {buckets[0], buckets[1]};
+    node_parent = {-1, -1};
+    node_way = {0, 0};
+    node_depth = {0, 0};
+    for (int head = 0; head < node_table.size(); head++) begin
+      int t = node_table[head];
+      int b = node_bucket[head];
+      int free_way = -1;
+      for (int w = `DFC_EX_WAYS - 1; w >= 0; w--) begin
+        if (ref_place_vis(place_index(stage, t, b, w)) == 2'b00) free_way = w;
+      end
+      if ((node_depth[head] > 0) && (free_way >= 0)) begin
+        int cur = head;
+        int dest = free_way;
+        int p;
+        while (node_parent[cur] >= 0) begin
+          int parent = node_parent[cur];
+          int from = place_index(stage, node_table[parent], node_bucket[parent], node_way[cur]);
+          int to = place_index(stage, node_table[cur], node_bucket[cur], dest);
+          entry_t moved = r_ex[from];
+          moved[`DFC_EXE_ALT+:`DFC_EX_ALT_W] = `DFC_EX_ALT_W'(node_bucket[parent]);
+          r_ex[to] = moved;
+          r_ex_vis[to] = r_ex_vis[from];
+          mover_moves++;
+          dest = node_way[cur];
+          cur = parent;
+        end
+        p = place_index(stage, node_table[cur], node_bucket[cur], dest);
+        entry[`DFC_EXE_ALT+:`DFC_EX_ALT_W] = `DFC_EX_ALT_W'(buckets[1-node_table[cur]]);
+        r_ex[p] = entry;
+        r_ex_vis[p] = onehot(shadow);
+        info = {16'd0, 12'(node_bucket[cur]), 2'(dest), 2'(node_table[cur])};
+        placed = 1;
+        mover_paths++;
+        return;
+      end
+      if (node_depth[head] == MOVER_MOVES) continue;
+      for (int w = 0; w < `DFC_EX_WAYS; w++) begin
+        int alt = int'(r_ex[place_index(stage, t, b, w)][`DFC_EXE_ALT+:`DFC_EX_ALT_W]);
+        bit listed = 0;
+        foreach (node_table[i]) begin
+          if ((node_table[i] != t) && (node_bucket[i] == alt)) listed = 1;
+        end
+        if (!listed && (node_table.size() < MOVER_READS)) begin
+          node_table.push_back(1 - t);
+          node_bucket.push_back(alt);
+          node_parent.push_back(head);
+          node_way.push_back(w);
+          node_depth.push_back(node_depth[head] + 1);
+        end
+      end
+    end
+    mover_failures++;
+  endtask
+
   // Execute one command on the reference and give its completion
   task automatic reference_exec(beat_t beats[$], output logic [7:0] status,
                                 output logic [31:0] info, output logic [127:0] data);
@@ -1021,6 +1175,7 @@ module tb_update;
               end
             end
           end
+          if (!placed) reference_mover(stage, buckets, entry, shadow, placed, info);
           for (int e = 0; e < STASH && !placed; e++) begin
             if (r_stash_vis[stage][e] == 2'b00) begin
               entry[`DFC_EXE_ALT+:`DFC_EX_ALT_W] = `DFC_EX_ALT_W'(buckets[0]);
@@ -2185,6 +2340,68 @@ module tb_update;
     stall_percent = 20;
   endtask
 
+  task automatic test_mover();
+    beat_t beats[$];
+    logic [7:0] status;
+    key_t keys[$];
+    key_t key;
+    int paths_before = mover_paths;
+    int moves_before = mover_moves;
+    int failures_before = mover_failures;
+    int stage = NUM_STAGES - 1;
+    $display("[%0d] test: inserts into full buckets through the mover", cycle);
+
+    // One move: the table-0 bucket gives way 0 to an entry whose other bucket has room
+    for (int i = 0; i < `DFC_EX_WAYS; i++) begin
+      cmd_exact(beats, `DFC_OP_EX_INSERT, 0, key_for(40, 60 + i), random_action(0));
+      expect_status(beats, `DFC_ST_OK, "fill of table-0 bucket 40");
+    end
+    for (int i = 0; i < `DFC_EX_WAYS; i++) begin
+      cmd_exact(beats, `DFC_OP_EX_INSERT, 0, key_for(40, 50), random_action(0));
+      expect_status(beats, `DFC_ST_OK, "fill of table-1 bucket 50");
+    end
+    key = key_for(40, 50);
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, key, random_action(0));
+    expect_status(beats, `DFC_ST_OK, "insert with one move");
+    checks++;
+    if (expected_q[$].info !== {16'd0, 12'd40, 2'd0, 2'd0}) begin
+      fail($sformatf("reference places the one-move key at %h", expected_q[$].info));
+    end
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, key, random_action(0));
+    expect_status(beats, `DFC_ST_EXISTS, "insert of the moved-in key");
+    drain();
+    compare_tables("one move");
+
+    // Keys crowded into 16 buckets per table, with deletes and commits between them, so
+    // that paths grow long, entries visible in one epoch move, and the stash fills
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        key = key_for(100 + $urandom_range(15), 200 + $urandom_range(15));
+        keys.push_back(key);
+        cmd_exact(beats, `DFC_OP_EX_INSERT, stage, key, random_action(stage));
+        send(beats, status);
+        if (i % 4 == 3) begin
+          cmd_exact(beats, `DFC_OP_EX_DELETE, stage, keys[$urandom_range(keys.size()-1)], '0);
+          send(beats, status);
+        end
+      end
+      drain();
+      compare_tables($sformatf("crowded buckets, round %0d", round));
+      cmd_commit(beats, time_ns + 200);
+      expect_status(beats, `DFC_ST_OK, "commit between rounds");
+      drain();
+      compare_tables($sformatf("commit after round %0d", round));
+    end
+    compare_events("mover");
+    checks++;
+    $display("[%0d] mover: %0d paths, %0d moves, %0d searches without a path", cycle,
+             mover_paths - paths_before, mover_moves - moves_before,
+             mover_failures - failures_before);
+    if (mover_paths - paths_before < 20) fail("fewer than 20 inserts went through the mover");
+    if (mover_moves - moves_before <= mover_paths - paths_before) fail("no path of two moves");
+    if (mover_failures == failures_before) fail("no search ended without a path");
+  endtask
+
   // Main sequence
 
   initial begin
@@ -2213,6 +2430,9 @@ module tb_update;
     test_compress();
     test_wildcard();
     test_exact();
+    compare_events("exact");
+    apply_reset(2);
+    test_mover();
     test_commit_overlap();
     test_post_commands();
     compare_events("directed tests");

@@ -1,0 +1,132 @@
+// Cuckoo mover checker
+
+`include "dfc_defs.vh"
+
+module dfc_update_mover_checker #(
+    parameter int NODES = 64
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     start,
+    input logic                     done,
+    input logic                     found,
+    input logic [              3:0] state,
+    input logic                     req_valid,
+    input logic [`DFC_UPD_OP_W-1:0] req_op,
+    input logic [              1:0] req_vis_we,
+    input logic                     rsp_valid,
+    input logic [        NODES-1:0] node_valid,
+    input logic [        NODES-1:0] node_table,
+    input logic [`DFC_EX_ALT_W-1:0] node_bucket[NODES],
+    input logic [              3:0] node_depth [NODES],
+    input logic [              6:0] count,
+    input logic [              5:0] head
+);
+
+  localparam logic [3:0] S_IDLE = 4'd0;
+  localparam logic [3:0] S_READ = 4'd1;
+  localparam logic [3:0] S_READ_WAIT = 4'd2;
+  localparam logic [3:0] S_ADVANCE = 4'd5;
+  localparam logic [3:0] S_SOURCE_WAIT = 4'd7;
+
+  // A bucket listed twice could put one bucket on a path twice
+  logic duplicate;
+  logic too_deep;
+  always_comb begin
+    duplicate = 1'b0;
+    too_deep  = 1'b0;
+    for (int i = 0; i < NODES; i++) begin
+      if (node_valid[i] && (node_depth[i] > 4'd8)) too_deep = 1'b1;
+      for (int j = i + 1; j < NODES; j++) begin
+        if (node_valid[i] && node_valid[j] && (node_table[i] == node_table[j]) &&
+            (node_bucket[i] == node_bucket[j])) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_revisit :
+  assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !duplicate)
+  else $error("mover lists one bucket twice");
+
+  a_depth :
+  assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !too_deep)
+  else $error("mover path longer than eight moves");
+
+  a_budget :
+  assert property (@(posedge clk) disable iff (rst)
+      state inside {[S_READ : S_ADVANCE]} |-> count <= NODES && {1'b0, head} < count)
+  else $error("mover read past its list of %0d buckets", NODES);
+
+  // One search at a time, and responses only where they are awaited
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (rst) start |-> state == S_IDLE)
+  else $error("mover started while busy");
+
+  a_rsp_awaited :
+  assert property (@(posedge clk) disable iff (rst)
+      rsp_valid |-> state == S_READ_WAIT || state == S_SOURCE_WAIT)
+  else $error("exact response reached the mover in state %0d", state);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (rst) state == S_IDLE |-> !req_valid && !done)
+  else $error("idle mover requests or finishes");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (rst) done |=> !done)
+  else $error("mover done held for two cycles");
+
+  a_found_done :
+  assert property (@(posedge clk) disable iff (rst) found |-> done)
+  else $error("mover found outside done");
+
+  // Every mover write sets both epochs' bits of the way, so a move never changes a view
+  a_write_both :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_op == `DFC_UOP_EX_WRITE |-> req_vis_we == 2'b11)
+  else $error("mover write without both visibility bits");
+
+  a_ops :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid |-> req_op == `DFC_UOP_EX_READ || req_op == `DFC_UOP_EX_WRITE)
+  else $error("mover op %0d", req_op);
+
+  // Each search ends within its reads, list steps and moves
+  localparam int PROGRESS_CYCLES = 4000;
+  int busy_cycles;
+  always_ff @(posedge clk) begin
+    if (rst || (state == S_IDLE)) busy_cycles <= 0;
+    else busy_cycles <= busy_cycles + 1;
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (rst) busy_cycles < PROGRESS_CYCLES)
+  else $error("mover search still running after %0d cycles", PROGRESS_CYCLES);
+
+  c_found :
+  cover property (@(posedge clk) disable iff (rst) done && found);
+
+  c_not_found :
+  cover property (@(posedge clk) disable iff (rst) done && !found);
+
+endmodule
+
+bind dfc_update_mover dfc_update_mover_checker u_mover_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .start      (start),
+    .done       (done),
+    .found      (found),
+    .state      (state_reg),
+    .req_valid  (req_valid),
+    .req_op     (req_op),
+    .req_vis_we (req_vis_we),
+    .rsp_valid  (rsp_valid),
+    .node_valid (node_valid_reg),
+    .node_table (node_table_reg),
+    .node_bucket(node_bucket_reg),
+    .node_depth (node_depth_reg),
+    .count      (count_reg),
+    .head       (head_reg)
+);
