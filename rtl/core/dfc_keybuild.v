@@ -46,36 +46,35 @@ module dfc_keybuild #(
   localparam PORT_BYTES = 2;
 
   // Profiles, copy for epoch p at p * GROUPS + group
-  reg     [       PROF_W-1:0] profile_reg    [0:2*GROUPS-1];
-  wire                        write_profile;
+  wire    [2*GROUPS*PROF_W-1:0] profiles;
+  wire                          write_profile;
 
   // First cycle
-  reg                         lookup_reg;
-  reg                         upd_reg;
-  reg                         epoch_reg;
-  reg     [      GROUP_W-1:0] group_reg;
-  reg     [       PROF_W-1:0] selected_reg;
-  reg     [    `DFC_HV_W-1:0] hv_reg;
-  reg     [   `DFC_CLS_W-1:0] cls_reg;
+  reg                           lookup_reg;
+  reg                           upd_reg;
+  reg                           epoch_reg;
+  reg     [        GROUP_W-1:0] group_reg;
+  reg     [         PROF_W-1:0] selected_reg;
+  reg     [      `DFC_HV_W-1:0] hv_reg;
+  reg     [     `DFC_CLS_W-1:0] cls_reg;
 
   // Second cycle
-  wire    [           2047:0] key_space;
-  wire    [        SFV_W-1:0] sfv;
-  wire                        tunnel;
-  reg     [`DFC_EX_KEY_W-1:0] ex_key_next;
-  reg     [`DFC_WC_KEY_W-1:0] wc_key_next;
-  reg     [        SEL_W-1:0] byte_select;
-  reg     [       NSEL_W-1:0] nibble_select;
-  reg                         out_lookup_reg;
-  reg                         out_upd_reg;
-  reg                         out_epoch_reg;
-  reg     [`DFC_EX_KEY_W-1:0] ex_key_reg;
-  reg                         ex_en_reg;
-  reg     [`DFC_WC_KEY_W-1:0] wc_key_reg;
+  wire    [             2047:0] key_space;
+  wire    [          SFV_W-1:0] sfv;
+  wire                          tunnel;
+  reg     [  `DFC_EX_KEY_W-1:0] ex_key_next;
+  reg     [  `DFC_WC_KEY_W-1:0] wc_key_next;
+  reg     [          SEL_W-1:0] byte_select;
+  reg     [         NSEL_W-1:0] nibble_select;
+  reg                           out_lookup_reg;
+  reg                           out_upd_reg;
+  reg                           out_epoch_reg;
+  reg     [  `DFC_EX_KEY_W-1:0] ex_key_reg;
+  reg                           ex_en_reg;
+  reg     [  `DFC_WC_KEY_W-1:0] wc_key_reg;
 
-  integer                     g;
-  integer                     j;
-  integer                     k;
+  integer                       j;
+  integer                       k;
 
   // Write profiles at the marker, over any copy in the same cycle
   assign upd_ready = upd_valid && (upd_target == `DFC_TGT_KEYBUILD) &&
@@ -84,25 +83,33 @@ module dfc_keybuild #(
   assign upd_rsp_valid = 1'b0;
   assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
 
-  always @(posedge clk) begin
-    if (rst) begin
-      for (g = 0; g < 2 * GROUPS; g = g + 1) begin
-        profile_reg[g] <= {PROF_W{1'b0}};
-      end
-    end else begin
-      if (view_copy) begin
-        for (g = 0; g < GROUPS; g = g + 1) begin
-          profile_reg[(!view_copy_epoch)*GROUPS+g] <= profile_reg[view_copy_epoch*GROUPS+g];
+  // Keep each copy in a flat register of its own, so that no memory is
+  // inferred. A view copy takes the other epoch's copy of the same group.
+  genvar c;
+  generate
+    for (c = 0; c < 2 * GROUPS; c = c + 1) begin : g_profile
+      localparam [0:0] COPY_EPOCH = c >= GROUPS;
+      localparam GROUP = c % GROUPS;
+      localparam OTHER = (1 - c / GROUPS) * GROUPS + c % GROUPS;
+
+      reg  [PROF_W-1:0] profile_reg;
+      wire              written;
+
+      assign written = write_profile && upd_vis_we[COPY_EPOCH] && (upd_addr[GROUP_W-1:0] == GROUP[GROUP_W-1:0]);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          profile_reg <= {PROF_W{1'b0}};
+        end else if (written) begin
+          profile_reg <= upd_data[PROF_W-1:0];
+        end else if (view_copy && (view_copy_epoch != COPY_EPOCH)) begin
+          profile_reg <= profiles[OTHER*PROF_W+:PROF_W];
         end
       end
-      if (write_profile && upd_vis_we[0]) begin
-        profile_reg[{1'b0, upd_addr[GROUP_W-1:0]}] <= upd_data[PROF_W-1:0];
-      end
-      if (write_profile && upd_vis_we[1]) begin
-        profile_reg[{1'b1, upd_addr[GROUP_W-1:0]}] <= upd_data[PROF_W-1:0];
-      end
+
+      assign profiles[c*PROF_W+:PROF_W] = profile_reg;
     end
-  end
+  endgenerate
 
   // Select the profile
   always @(posedge clk) begin
@@ -118,7 +125,7 @@ module dfc_keybuild #(
   always @(posedge clk) begin
     epoch_reg    <= epoch;
     group_reg    <= group;
-    selected_reg <= profile_reg[{epoch, group}];
+    selected_reg <= profiles[{epoch, group}*PROF_W+:PROF_W];
     hv_reg       <= hv;
     cls_reg      <= cls;
   end
