@@ -391,11 +391,21 @@ void test_burst_rate(Bench& bench) {
     const int stage = phase == 0 ? 1 : 3;
     Driver& d = *rx.driver;
     d.define_group(stage, 7, {F_SPORT, F_DPORT}, {}, false);
+    d.define_group(stage, 8, {F_SPORT}, {}, false);
     d.commit(0);
     rx.flush_driver();
     wait_commands(bench, rx);
     for (int p = 0; p < 2; ++p) offer(bench, rx, p, 6000, mix);
     bench.run(200);
+
+    // Fill the stage to a segment boundary, so every measured burst is one whole segment
+    const int partial = (1024 - d.free_rules(stage)) % 64;
+    if (partial != 0) {
+      for (int r = 0; r < 64 - partial; ++r)
+        d.add_rule(stage, 8, r, {pred_value(F_SPORT, 60000 + r, 0xFFFF)}, queue_action(1));
+      rx.flush_driver();
+      wait_commands(bench, rx);
+    }
 
     rx.ring.first_beat_cycle = 0;
     rx.ring.burst_rules_done = 0;
