@@ -30,12 +30,23 @@ module dfc_exact_table #(
   localparam WAY_W = $clog2(WAYS);
   localparam WORD_W = WAYS * `DFC_EXE_W;
   localparam VIS_W = 2 * WAYS;
+  localparam COL_W = INDEX_W / 2;
+  localparam ROW_W = INDEX_W - COL_W;
+  localparam ROWS = 1 << ROW_W;
+  localparam COLS = 1 << COL_W;
 
   reg     [ VIS_W-1:0] vis_reg      [0:BUCKETS-1];
+  reg     [ VIS_W-1:0] vis_kept     [0:BUCKETS-1];
+  reg     [ VIS_W-1:0] vis_written  [0:BUCKETS-1];
+  reg     [ VIS_W-1:0] vis_set;
+  reg     [ VIS_W-1:0] vis_value;
+  reg     [  ROWS-1:0] row_hit;
+  reg     [  COLS-1:0] col_hit;
   reg     [ VIS_W-1:0] vis_read_reg;
   reg     [WORD_W-1:0] latch_reg;
   reg     [WORD_W-1:0] write_word;
   integer              bucket;
+  integer              w;
   integer              e;
 
   // Merge the new entry into the latched word
@@ -68,27 +79,48 @@ module dfc_exact_table #(
 
   assign latch_word = latch_reg;
 
-  // Visibility flops. A write sets single bits, so it needs no read of the
-  // array, and a view copy in the same cycle copies the written value.
+  // Form the bit enables of the addressed way, the same for every bucket
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      for (e = 0; e < 2; e = e + 1) begin
+        vis_set[2*w+e]   = vis_write_en && (way == w[WAY_W-1:0]) && vis_we[e];
+        vis_value[2*w+e] = vis_val[e];
+      end
+    end
+  end
+
+  // Decode the bucket as a row and a column
+  always @* begin
+    for (bucket = 0; bucket < ROWS; bucket = bucket + 1) begin
+      row_hit[bucket] = index[INDEX_W-1:COL_W] == bucket[ROW_W-1:0];
+    end
+    for (bucket = 0; bucket < COLS; bucket = bucket + 1) begin
+      col_hit[bucket] = index[COL_W-1:0] == bucket[COL_W-1:0];
+    end
+  end
+
+  // Prepare each bucket's next view with and without the write, so that the
+  // decoded index only selects between them. A view copy in the same cycle
+  // copies the written value.
+  always @* begin
+    for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
+      vis_kept[bucket] = view_copy ? copy_view(vis_reg[bucket], view_copy_epoch) : vis_reg[bucket];
+      vis_written[bucket] = (vis_reg[bucket] & ~vis_set) | (vis_value & vis_set);
+      if (view_copy) begin
+        vis_written[bucket] = copy_view(vis_written[bucket], view_copy_epoch);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
         vis_reg[bucket] <= {VIS_W{1'b0}};
       end
-    end else if (view_copy) begin
+    end else begin
       for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
-        vis_reg[bucket] <= copy_view(
-            write_view(
-                vis_reg[bucket], vis_write_en && index == bucket[INDEX_W-1:0], way, vis_we, vis_val
-            ),
-            view_copy_epoch
-        );
-      end
-    end else if (vis_write_en) begin
-      for (e = 0; e < 2; e = e + 1) begin
-        if (vis_we[e]) begin
-          vis_reg[index][2*way+e] <= vis_val[e];
-        end
+        vis_reg[bucket] <= (row_hit[bucket/COLS] && col_hit[bucket%COLS]) ? vis_written[bucket] :
+            vis_kept[bucket];
       end
     end
   end
@@ -111,23 +143,6 @@ module dfc_exact_table #(
       assign way_equal[g] = word[g*`DFC_EXE_W+`DFC_EXE_KEY+:`DFC_EX_KEY_W] == key;
     end
   endgenerate
-
-  function [VIS_W-1:0] write_view;
-    input [VIS_W-1:0] vis;
-    input hit;
-    input [WAY_W-1:0] view_way;
-    input [1:0] view_we;
-    input [1:0] view_val;
-    integer i;
-    begin
-      write_view = vis;
-      for (i = 0; i < 2; i = i + 1) begin
-        if (hit && view_we[i]) begin
-          write_view[2*view_way+i] = view_val[i];
-        end
-      end
-    end
-  endfunction
 
   function [VIS_W-1:0] copy_view;
     input [VIS_W-1:0] vis;
