@@ -245,7 +245,11 @@ std::string Result::str() const {
 }
 
 Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error, int port,
-                const PortCfg& cfg, int seq, int epoch, bool parse_error, bool len_est) {
+                const PortCfg& cfg, int seq, int epoch, bool parse_error, bool len_est,
+                PostRequest* post) {
+  PostRequest unused;
+  if (!post) post = &unused;
+  *post = PostRequest();
   Result r;
   r.port = port;
   r.seq = seq & 0xFFFF;
@@ -301,6 +305,15 @@ Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error
       r.edit_v = true;
       r.edit = act->edit;
     }
+    if (act->cnt_v) {
+      const int bank = (act->cnt >> 12) & 3;
+      post->cnt_v[bank] = true;
+      post->cnt[bank] = act->cnt & 0xFFF;
+    }
+    if (act->mtr_v) {
+      post->mtr_v = true;
+      post->mtr = act->mtr;
+    }
     if (act->fate == DEF_FATE_DROP) {
       active = false;
     } else if (act->jump_v) {
@@ -322,7 +335,10 @@ Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error
       r.fate = DEF_RFATE_QUEUE;
       r.queue = queue;
       break;
-    default: r.fate = DEF_RFATE_RSS; break;
+    default:
+      r.fate = DEF_RFATE_RSS;
+      post->rss_context = queue & 0x3F;
+      break;
   }
   return r;
 }
@@ -429,10 +445,14 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
     case DEF_OP_RNG_DELETE:
     case DEF_OP_WC_DELETE:
     case DEF_OP_WC_SEGSWAP:
-    case DEF_OP_COMMIT: expected = 1; break;
+    case DEF_OP_COMMIT:
+    case DEF_OP_CNT_READ: expected = 1; break;
     case DEF_OP_PROFILE: expected = 4; break;
     case DEF_OP_EX_INSERT:
-    case DEF_OP_EX_DELETE: expected = 2; break;
+    case DEF_OP_EX_DELETE:
+    case DEF_OP_MTR_CONFIG:
+    case DEF_OP_RSS_TABLE: expected = 2; break;
+    case DEF_OP_RSS_KEY: expected = 3; break;
     case DEF_OP_WC_BURST: expected = 1 + 2 * static_cast<int>(h.get(80, 7)); break;
     default: c.status = DEF_ST_BAD_OPCODE; return c;
   }
@@ -646,6 +666,22 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
       place->vis.v[shadow] = true;
       return c;
     }
+
+    // Counters, meters and RSS are not shadowed, and the post-section model applies them
+    case DEF_OP_CNT_READ: return c;
+
+    case DEF_OP_MTR_CONFIG:
+      if (h.get(82, 1) && (beats[1].get(64, 32) == 0 || beats[1].get(96, 32) == 0))
+        c.status = DEF_ST_BAD_ARG;
+      return c;
+
+    case DEF_OP_RSS_KEY:
+      if (h.get(76, 4)) c.status = DEF_ST_BAD_ARG;
+      return c;
+
+    case DEF_OP_RSS_TABLE:
+      if (h.get(72, 4)) c.status = DEF_ST_BAD_ARG;
+      return c;
 
     case DEF_OP_COMMIT:
       active_ = shadow;

@@ -134,8 +134,18 @@ struct Result {
   std::string str() const;
 };
 
+// What the merged action asks of the counters, the meters and RSS
+struct PostRequest {
+  bool cnt_v[4] = {false, false, false, false};
+  int cnt[4] = {0, 0, 0, 0};
+  bool mtr_v = false;
+  int mtr = 0;
+  int rss_context = -1;  // fate RSS only
+};
+
 Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error, int port,
-                const PortCfg& cfg, int seq, int epoch, bool parse_error, bool len_est);
+                const PortCfg& cfg, int seq, int epoch, bool parse_error, bool len_est,
+                PostRequest* post = nullptr);
 
 // Command-level state of one instance: what each place holds and who sees it
 struct Completion {

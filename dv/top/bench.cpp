@@ -255,6 +255,7 @@ Instance::Instance(Bench& b, int w)
 
 void Instance::reset_models() {
   core.reset();
+  post.reset(bench.cycle, latency);
   driver.reset(new Driver(which == kReceive, stages, wc_rules));
   driver->model = &core;
   commits.clear();
@@ -338,13 +339,15 @@ void Instance::expect_header(const Accepted& a) {
 }
 
 // Every result the specification allows for a header, worked out when it is due
-std::vector<Result> Instance::options(const Expected& e) {
+std::vector<Result> Instance::options(const Expected& e, std::vector<PostRequest>* requests) {
   const Accepted& a = e.header;
   int version = -1;
   int alternative = -2;
   for (size_t i = 0; i < commits.size(); ++i) {
     const CommitRecord& c = commits[i];
-    if (a.issue_cycle <= c.accept_cycle || a.ts < c.time) break;
+    // A commit that completed before the header was issued holds whatever its timestamp
+    const bool done = c.complete && c.complete_cycle < a.issue_cycle;
+    if (a.issue_cycle <= c.accept_cycle || (a.ts < c.time && !done)) break;
     if (a.issue_cycle > c.armed_by) {
       version = static_cast<int>(i);
       continue;
@@ -360,9 +363,12 @@ std::vector<Result> Instance::options(const Expected& e) {
   }
   std::vector<Result> out;
   for (int v : versions)
-    for (const PortCfg& cfg : configs_seen(a.issue_cycle, a.port))
+    for (const PortCfg& cfg : configs_seen(a.issue_cycle, a.port)) {
+      PostRequest req;
       out.push_back(classify(*rules_of(v), stages, e.hv, a.frame_error, a.port, cfg, a.seq,
-                             (v + 1) & 1, e.parse_error, e.len_est));
+                             (v + 1) & 1, e.parse_error, e.len_est, &req));
+      if (requests) requests->push_back(req);
+    }
   return out;
 }
 
@@ -378,6 +384,11 @@ void Instance::step_models(uint64_t cycle, bool por, uint64_t time_ns, const Tap
 }
 
 void Instance::check_result(uint64_t cycle) {
+  // Counter reads whose headers have all been checked
+  std::vector<std::string> read_errors;
+  post.settle(expected.empty() ? cycle : expected.front().header.issue_cycle, &read_errors);
+  for (const std::string& m : read_errors) bench.error(std::string(name) + ": " + m);
+
   while (!expected.empty() && expected.front().cycle < cycle) {
     char msg[200];
     std::snprintf(msg, sizeof msg, "%s: missing result due in cycle %llu: %s", name,
@@ -396,10 +407,31 @@ void Instance::check_result(uint64_t cycle) {
   }
   const Expected e = expected.front();
   expected.pop_front();
-  const std::vector<Result> allowed = options(e);
+  std::vector<PostRequest> requests;
+  const std::vector<Result> classified = options(e, &requests);
+
+  // Each classification goes on through the counters, meters and RSS
+  std::vector<Result> allowed;
+  std::vector<PostOutcome> outcomes;
+  std::vector<size_t> request_of;
+  for (size_t i = 0; i < classified.size(); ++i) {
+    std::string post_error;
+    for (const PostOutcome& o : post.outcomes(classified[i], requests[i], e.hv,
+                                              e.header.issue_cycle, e.header.ts, &post_error)) {
+      allowed.push_back(o.result);
+      outcomes.push_back(o);
+      request_of.push_back(i);
+    }
+    if (!post_error.empty()) bench.error(std::string(name) + ": " + post_error);
+  }
   bool match = false;
-  for (const Result& r : allowed)
-    if (got_bits == r.bits()) match = true;
+  for (size_t i = 0; i < allowed.size() && !match; ++i)
+    if (got_bits == allowed[i].bits()) {
+      match = true;
+      post.apply(outcomes[i], requests[request_of[i]], e.hv, e.header.issue_cycle);
+    }
+  if (!match && !outcomes.empty())
+    post.apply(outcomes[0], requests[request_of[0]], e.hv, e.header.issue_cycle);
   if (!match) {
     std::string want;
     for (size_t i = 0; i < allowed.size(); ++i)
@@ -436,7 +468,11 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
   ++ring.completions;
   ring.last_completion_cycle = cycle;
   completion_cycle[cmd.tag] = cycle;
-  const Bits want = cmd.expected.bits();
+  Bits want = cmd.expected.bits();
+
+  // A counter read's data is checked once the headers before it have been checked
+  if (post.on_completion(cmd, got, cycle, ingress.slot_position(), bench.time_ns()))
+    want.set_bits(DEF_CPL_DATA, got, DEF_CPL_DATA, 128);
   if (got != want) {
     Completion g;
     g.opcode = static_cast<int>(got.get(0, 8));

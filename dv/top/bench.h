@@ -15,6 +15,7 @@
 #include "Vdfc_top.h"
 #include "driver.h"
 #include "packet.h"
+#include "post_model.h"
 #include "ref_model.h"
 #include "verilated.h"
 
@@ -187,6 +188,7 @@ class Instance {
   AxilMaster axil;
   IngressModel ingress;
   CoreModel core;
+  PostModel post;
   std::unique_ptr<Driver> driver;
 
   std::map<int, Frame> frames;
@@ -219,7 +221,7 @@ class Instance {
   void check_result(uint64_t cycle);
   void on_completion(const Command& cmd, const Bits& got, uint64_t cycle);
   void expect_header(const Accepted& a);
-  std::vector<Result> options(const Expected& e);
+  std::vector<Result> options(const Expected& e, std::vector<PostRequest>* requests = nullptr);
   std::vector<PortCfg> configs_seen(uint64_t cycle, int port) const;
 };
 

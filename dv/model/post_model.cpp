@@ -1,0 +1,367 @@
+// Counter, meter and RSS model
+
+#include "post_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "dfc_defs.h"
+
+namespace {
+
+const uint64_t kOpen = ~uint64_t(0);
+
+uint64_t add_capped(uint64_t tokens, uint32_t rate, uint64_t elapsed, uint32_t burst) {
+  const unsigned __int128 sum =
+      static_cast<unsigned __int128>(tokens) + static_cast<unsigned __int128>(rate) * elapsed;
+  const unsigned __int128 cap = static_cast<unsigned __int128>(burst) << kTokenFraction;
+  return static_cast<uint64_t>(std::min(sum, cap));
+}
+
+bool is_post_write(int opcode) {
+  return opcode == DEF_OP_MTR_CONFIG || opcode == DEF_OP_RSS_KEY || opcode == DEF_OP_RSS_TABLE;
+}
+
+}  // namespace
+
+int meter_packet(const MeterConfig& cfg, MeterState& st, uint64_t ts, int length, int pre_color) {
+  // Refill, or follow a clock that stepped back by more than the skew limit
+  if (ts >= st.time) {
+    const uint64_t elapsed = std::min(ts - st.time, kElapsedLimit);
+    st.tc = add_capped(st.tc, cfg.cir, elapsed, cfg.cbs);
+    st.tp = add_capped(st.tp, cfg.pir, elapsed, cfg.pbs);
+    st.time = ts;
+  } else if (st.time - ts > kSkewLimit) {
+    st.time = ts;
+  }
+
+  // Charge the packet as RFC 2698 does
+  const uint64_t charge = static_cast<uint64_t>(length) << kTokenFraction;
+  const int pre = cfg.aware ? pre_color : DEF_COLOR_GREEN;
+  if (pre == DEF_COLOR_RED || st.tp < charge) return DEF_COLOR_RED;
+  if (pre == DEF_COLOR_YELLOW || st.tc < charge) {
+    st.tp -= charge;
+    return DEF_COLOR_YELLOW;
+  }
+  st.tp -= charge;
+  st.tc -= charge;
+  return DEF_COLOR_GREEN;
+}
+
+uint32_t toeplitz(const uint8_t* key, const std::vector<uint8_t>& input) {
+  uint32_t hash = 0;
+  uint32_t window = static_cast<uint32_t>(key[0]) << 24 | static_cast<uint32_t>(key[1]) << 16 |
+                    static_cast<uint32_t>(key[2]) << 8 | key[3];
+  for (size_t i = 0; i < input.size(); ++i)
+    for (int b = 7; b >= 0; --b) {
+      if ((input[i] >> b) & 1) hash ^= window;
+      window <<= 1;
+      if (i + 4 < static_cast<size_t>(kRssKeyBytes) && ((key[i + 4] >> b) & 1)) window |= 1;
+    }
+  return hash;
+}
+
+std::vector<uint8_t> rss_tuple(const Hv& hv, int hash_type) {
+  const bool tunnel = (hv_pflags(hv) >> DEF_PF_TUNNEL) & 1u;
+  const int base = (hash_type & kHashInner) && tunnel ? DEF_HV_INNER : DEF_HV_OUTER;
+  const uint8_t l3 = hv[base + DEF_L_L3INFO];
+  const uint8_t l4 = hv[base + DEF_L_L4TYPE];
+  std::vector<uint8_t> tuple;
+  int first = 0;
+  int bytes = 0;
+  if ((hash_type & kHashIpv4) && ((l3 >> DEF_L3I_IPV4) & 1)) {
+    first = 12;
+    bytes = 4;
+  } else if ((hash_type & kHashIpv6) && ((l3 >> DEF_L3I_IPV6) & 1)) {
+    bytes = 16;
+  } else {
+    return tuple;
+  }
+
+  // Source and destination address, then the ports, in network order
+  for (int i = 0; i < bytes; ++i) tuple.push_back(hv[base + DEF_L_SRC + first + i]);
+  for (int i = 0; i < bytes; ++i) tuple.push_back(hv[base + DEF_L_DST + first + i]);
+  if ((hash_type & kHashL4) && (l4 == DEF_L4_TCP || l4 == DEF_L4_UDP || l4 == DEF_L4_SCTP)) {
+    for (int i = 0; i < 2; ++i) tuple.push_back(hv[base + DEF_L_SPORT + i]);
+    for (int i = 0; i < 2; ++i) tuple.push_back(hv[base + DEF_L_DPORT + i]);
+  }
+  return tuple;
+}
+
+Command cnt_read_command(int bank, int index, bool clear) {
+  Command c = make_command(DEF_OP_CNT_READ, 0, 1, 0);
+  c.what = clear ? "counter read and clear" : "counter read";
+  c.beats[0].set(64, 2, bank);
+  c.beats[0].set(72, 12, index);
+  c.beats[0].set(88, 1, clear);
+  return c;
+}
+
+Command mtr_config_command(int meter, const MeterConfig& cfg) {
+  Command c = make_command(DEF_OP_MTR_CONFIG, 0, 2, 0);
+  c.what = "meter configuration";
+  c.beats[0].set(64, 10, meter);
+  c.beats[0].set(80, 1, cfg.aware);
+  c.beats[0].set(81, 1, cfg.drop_red);
+  c.beats[0].set(82, 1, cfg.enable);
+  c.beats[1].set(0, 32, cfg.cir);
+  c.beats[1].set(32, 32, cfg.pir);
+  c.beats[1].set(64, 32, cfg.cbs);
+  c.beats[1].set(96, 32, cfg.pbs);
+  return c;
+}
+
+Command rss_key_command(int context, int hash_type, const uint8_t* key) {
+  Command c = make_command(DEF_OP_RSS_KEY, 0, 3, 0);
+  c.what = "RSS key";
+  c.beats[0].set(64, 6, context);
+  c.beats[0].set(72, 8, hash_type);
+  for (int i = 0; i < kRssKeyBytes; ++i) c.beats[1 + i / 32].set(8 * (i % 32), 8, key[i]);
+  return c;
+}
+
+Command rss_table_command(int context, int first, const int* queues) {
+  Command c = make_command(DEF_OP_RSS_TABLE, 0, 2, 0);
+  c.what = "RSS indirection";
+  c.beats[0].set(64, 6, context);
+  c.beats[0].set(72, 7, first);
+  for (int i = 0; i < 16; ++i) c.beats[1].set(12 * i, 12, queues[i]);
+  return c;
+}
+
+void PostModel::reset(uint64_t cycle, int latency) {
+  reset_cycle_ = cycle;
+  latency_ = static_cast<uint64_t>(latency);
+  writes_.clear();
+  folded_ = 0;
+  read_low_.clear();
+  reads_.clear();
+  counters_.clear();
+  rss_.assign(kRssContexts, RssContext());
+  meter_cfg_.assign(kMeters, MeterConfig());
+  meter_state_.assign(kMeters, MeterState());
+  for (uint32_t& d : dscp_color) d = 0;
+}
+
+void PostModel::note_command(const Command& c, uint64_t cycle) {
+  if (c.expected.status != DEF_ST_OK) return;
+  if (c.opcode == DEF_OP_CNT_READ) read_low_[c.tag] = cycle;
+  if (is_post_write(c.opcode)) writes_.push_back({c.tag, c.opcode, c.beats, cycle, kOpen, false, 0});
+}
+
+bool PostModel::on_completion(const Command& c, const Bits& got, uint64_t cycle,
+                              int next_position, uint64_t time_ns) {
+  const bool ok = got.get(DEF_CPL_STATUS, 8) == DEF_ST_OK;
+  if (is_post_write(c.opcode)) {
+    for (size_t i = folded_; i < writes_.size(); ++i) {
+      Write& w = writes_[i];
+      if (w.done || w.tag != c.tag) continue;
+      w.done = true;
+      w.high = cycle;
+      w.time_ns = time_ns;
+      if (!ok) w.opcode = 0;
+      return false;
+    }
+    if (ok) writes_.push_back({c.tag, c.opcode, c.beats, cycle, cycle, true, time_ns});
+    return false;
+  }
+  if (c.opcode != DEF_OP_CNT_READ) return false;
+  uint64_t low = reset_cycle_;
+  auto it = read_low_.find(c.tag);
+  if (it != read_low_.end()) {
+    low = std::max(low, it->second > latency_ ? it->second - latency_ : 0);
+    read_low_.erase(it);
+  }
+  if (!ok) return false;
+
+  // The read ran in one of the update slots between its sending and its completion
+  Read r;
+  r.tag = c.tag;
+  r.bank = static_cast<int>(c.beats[0].get(64, 2));
+  r.index = static_cast<int>(c.beats[0].get(72, 12));
+  r.clear = c.beats[0].get(88, 1);
+  r.high = cycle;
+  r.packets = got.get(DEF_CPL_DATA, 64);
+  r.bytes = got.get(DEF_CPL_DATA + 64, 64);
+  for (uint64_t x = low + 1; x < cycle; ++x) {
+    const int64_t back = static_cast<int64_t>(cycle + 1 - x);
+    const int position = static_cast<int>(((next_position - back) % DEF_SLOT_FRAME + DEF_SLOT_FRAME) %
+                                          DEF_SLOT_FRAME);
+    if (position == DEF_SLOT_UPD_A || position == DEF_SLOT_UPD_B) r.slots.push_back(x);
+  }
+  reads_.push_back(r);
+  return true;
+}
+
+void PostModel::apply_write(const Write& w, std::vector<RssContext>* rss) const {
+  const Bits& h = w.beats[0];
+  if (w.opcode == DEF_OP_RSS_KEY) {
+    RssContext& ctx = (*rss)[h.get(64, 6)];
+    for (int i = 0; i < kRssKeyBytes; ++i)
+      ctx.key[i] = static_cast<uint8_t>(w.beats[1 + i / 32].get(8 * (i % 32), 8));
+    ctx.hash_type = static_cast<int>(h.get(72, 8));
+  } else if (w.opcode == DEF_OP_RSS_TABLE) {
+    RssContext& ctx = (*rss)[h.get(64, 6)];
+    const int first = static_cast<int>(h.get(72, 7));
+    for (int i = 0; i < 16; ++i) ctx.queue[first + i] = static_cast<int>(w.beats[1].get(12 * i, 12));
+  }
+}
+
+// Take in every write that landed before the header's update slot for certain
+void PostModel::fold(uint64_t issue) {
+  while (folded_ < writes_.size() && writes_[folded_].done && writes_[folded_].high < issue) {
+    const Write& w = writes_[folded_++];
+    if (w.opcode != DEF_OP_MTR_CONFIG) {
+      apply_write(w, &rss_);
+      continue;
+    }
+    const Bits& h = w.beats[0];
+    const int m = static_cast<int>(h.get(64, 10));
+    MeterConfig& cfg = meter_cfg_[m];
+    cfg.aware = h.get(80, 1);
+    cfg.drop_red = h.get(81, 1);
+    cfg.enable = h.get(82, 1);
+    cfg.cir = static_cast<uint32_t>(w.beats[1].get(0, 32));
+    cfg.pir = static_cast<uint32_t>(w.beats[1].get(32, 32));
+    cfg.cbs = static_cast<uint32_t>(w.beats[1].get(64, 32));
+    cfg.pbs = static_cast<uint32_t>(w.beats[1].get(96, 32));
+    MeterState& st = meter_state_[m];
+    st.tc = static_cast<uint64_t>(cfg.cbs) << kTokenFraction;
+    st.tp = static_cast<uint64_t>(cfg.pbs) << kTokenFraction;
+    st.time = w.time_ns;
+  }
+}
+
+int PostModel::pre_color(const Hv& hv) const {
+  const int dscp = hv[DEF_HV_OUTER + DEF_L_TOS] >> 2;
+  const int code = (dscp_color[dscp / 16] >> (2 * (dscp % 16))) & 3;
+  if (code == 1) return DEF_COLOR_YELLOW;
+  if (code == 2) return DEF_COLOR_RED;
+  return DEF_COLOR_GREEN;
+}
+
+std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostRequest& req,
+                                             const Hv& hv, uint64_t issue, uint64_t ts,
+                                             std::string* error) {
+  fold(issue);
+
+  // RSS contexts the header may see: the settled one, then each write still in doubt
+  std::vector<RssContext> seen;
+  const bool rss = base.fate == DEF_RFATE_RSS && req.rss_context >= 0;
+  if (rss) seen.push_back(rss_[req.rss_context]);
+  for (size_t i = folded_; i < writes_.size(); ++i) {
+    const Write& w = writes_[i];
+    if (w.low >= issue + latency_) break;
+    if (w.opcode == DEF_OP_MTR_CONFIG && req.mtr_v &&
+        static_cast<int>(w.beats[0].get(64, 10)) == req.mtr) {
+      char msg[120];
+      std::snprintf(msg, sizeof msg, "meter %d is used while its configuration is in flight",
+                    req.mtr);
+      *error = msg;
+    }
+    if (rss && (w.opcode == DEF_OP_RSS_KEY || w.opcode == DEF_OP_RSS_TABLE) &&
+        static_cast<int>(w.beats[0].get(64, 6)) == req.rss_context) {
+      std::vector<RssContext> all(kRssContexts);
+      all[req.rss_context] = seen.back();
+      apply_write(w, &all);
+      seen.push_back(all[req.rss_context]);
+    }
+  }
+
+  // Meter color, the same whichever RSS state applies
+  PostOutcome meter;
+  int color = DEF_COLOR_NONE;
+  if (req.mtr_v && meter_cfg_[req.mtr].enable) {
+    const int length = static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
+    meter.meter = req.mtr;
+    meter.state = meter_state_[req.mtr];
+    color = meter_packet(meter_cfg_[req.mtr], meter.state, ts, length, pre_color(hv));
+  }
+  const bool drop = color == DEF_COLOR_RED && meter_cfg_[req.mtr].drop_red;
+
+  std::vector<PostOutcome> out;
+  const size_t options = rss ? seen.size() : 1;
+  for (size_t k = 0; k < options; ++k) {
+    PostOutcome o = meter;
+    o.result = base;
+    o.result.color = color;
+    if (rss) {
+      const RssContext& ctx = seen[k];
+      const std::vector<uint8_t> tuple = rss_tuple(hv, ctx.hash_type);
+      const uint32_t hash = toeplitz(ctx.key, tuple);
+      o.result.rss_v = !tuple.empty();
+      o.result.rss_hash = tuple.empty() ? 0 : hash;
+      o.result.queue = ctx.queue[hash % kRssEntries];
+    }
+    if (drop) {
+      o.result.fate = DEF_RFATE_DROP;
+      o.result.queue = 0;
+      o.result.rss_v = false;
+      o.result.rss_hash = 0;
+    }
+    out.push_back(o);
+  }
+  return out;
+}
+
+void PostModel::apply(const PostOutcome& o, const PostRequest& req, const Hv& hv,
+                      uint64_t issue) {
+  const int length = static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
+  for (int b = 0; b < 4; ++b)
+    if (req.cnt_v[b]) counters_[b * kCounters + req.cnt[b]].hits.push_back({issue, length});
+  if (o.meter >= 0) {
+    meter_state_[o.meter] = o.state;
+    ++metered;
+    ++colors[o.result.color];
+    if (o.result.color == DEF_COLOR_RED && meter_cfg_[o.meter].drop_red) ++meter_drops;
+  }
+  if (o.result.rss_v) ++rss_hashed;
+}
+
+void PostModel::counter_value(int bank, int index, uint64_t before, uint64_t* packets,
+                              uint64_t* bytes) const {
+  *packets = 0;
+  *bytes = 0;
+  auto it = counters_.find(bank * kCounters + index);
+  if (it == counters_.end()) return;
+  for (const Hit& h : it->second.hits)
+    if (h.issue >= it->second.cleared_at && h.issue < before) {
+      ++*packets;
+      *bytes += static_cast<uint64_t>(h.length);
+    }
+}
+
+void PostModel::settle(uint64_t first_unchecked, std::vector<std::string>* errors) {
+  while (!reads_.empty() && reads_.front().high <= first_unchecked) {
+    const Read r = reads_.front();
+    reads_.erase(reads_.begin());
+    ++reads_checked;
+    uint64_t matched = kOpen;
+    uint64_t low_packets = 0;
+    uint64_t high_packets = 0;
+    for (size_t i = 0; i < r.slots.size(); ++i) {
+      uint64_t packets;
+      uint64_t bytes;
+      counter_value(r.bank, r.index, r.slots[i], &packets, &bytes);
+      if (i == 0) low_packets = packets;
+      high_packets = packets;
+      if (packets == r.packets && bytes == r.bytes) {
+        matched = r.slots[i];
+        break;
+      }
+    }
+    if (matched == kOpen) {
+      char msg[240];
+      std::snprintf(msg, sizeof msg,
+                    "counter %d/%d read (tag %d) gave %llu packets %llu bytes, expected %llu to "
+                    "%llu packets over %zu update slots",
+                    r.bank, r.index, r.tag, static_cast<unsigned long long>(r.packets),
+                    static_cast<unsigned long long>(r.bytes),
+                    static_cast<unsigned long long>(low_packets),
+                    static_cast<unsigned long long>(high_packets), r.slots.size());
+      errors->push_back(msg);
+      continue;
+    }
+    if (r.clear) counters_[r.bank * kCounters + r.index].cleared_at = matched;
+  }
+}

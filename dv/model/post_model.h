@@ -1,0 +1,150 @@
+// Counter, meter and RSS model
+
+#ifndef DFC_POST_MODEL_H
+#define DFC_POST_MODEL_H
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "bits.h"
+#include "driver.h"
+#include "ref_model.h"
+
+const int kCounters = 4096;
+const int kMeters = 1024;
+const int kRssContexts = 64;
+const int kRssEntries = 128;
+const int kRssKeyBytes = 40;
+const int kTokenFraction = 24;
+const uint64_t kElapsedLimit = (uint64_t(1) << 40) - 1;
+const uint64_t kSkewLimit = 1000;
+
+// Hash type bits of an RSS context
+const int kHashIpv4 = 1;
+const int kHashIpv6 = 2;
+const int kHashL4 = 4;
+const int kHashInner = 8;
+
+struct MeterConfig {
+  bool enable = false;
+  bool aware = false;
+  bool drop_red = false;
+  uint32_t cir = 0;  // bytes per ns, 24 fraction bits
+  uint32_t pir = 0;
+  uint32_t cbs = 0;  // bytes
+  uint32_t pbs = 0;
+};
+
+// Bucket contents in bytes with 24 fraction bits, and the meter's time
+struct MeterState {
+  uint64_t tc = 0;
+  uint64_t tp = 0;
+  uint64_t time = 0;
+};
+
+// Color a packet of the given length; the pre-color is a DEF_COLOR_* code
+int meter_packet(const MeterConfig& cfg, MeterState& st, uint64_t ts, int length, int pre_color);
+
+uint32_t toeplitz(const uint8_t* key, const std::vector<uint8_t>& input);
+
+// The tuple an RSS context hashes, empty when no field is selected
+std::vector<uint8_t> rss_tuple(const Hv& hv, int hash_type);
+
+struct RssContext {
+  uint8_t key[kRssKeyBytes] = {};
+  int hash_type = 0;
+  int queue[kRssEntries] = {};
+};
+
+// Commands of the four post-section opcodes
+Command cnt_read_command(int bank, int index, bool clear);
+Command mtr_config_command(int meter, const MeterConfig& cfg);
+Command rss_key_command(int context, int hash_type, const uint8_t* key);
+Command rss_table_command(int context, int first, const int* queues);
+
+// A header's result after the post section, with the meter state it leaves
+struct PostOutcome {
+  Result result;
+  int meter = -1;
+  MeterState state;
+};
+
+class PostModel {
+ public:
+  // The update slot of a command may have been accepted up to L cycles before it was sent
+  void reset(uint64_t cycle, int latency);
+
+  // A test notes each command it sends, so that headers behind it may see its write
+  void note_command(const Command& c, uint64_t cycle);
+
+  // True for a counter read, whose data is checked once its headers are known
+  bool on_completion(const Command& c, const Bits& got, uint64_t cycle, int next_position,
+                     uint64_t time_ns);
+
+  std::vector<PostOutcome> outcomes(const Result& base, const PostRequest& req, const Hv& hv,
+                                    uint64_t issue, uint64_t ts, std::string* error);
+  void apply(const PostOutcome& o, const PostRequest& req, const Hv& hv, uint64_t issue);
+
+  // Check the counter reads whose headers, all accepted before first_unchecked, are applied
+  void settle(uint64_t first_unchecked, std::vector<std::string>* errors);
+  size_t pending_reads() const { return reads_.size(); }
+
+  // Packets and bytes of one counter from the headers accepted before a cycle
+  void counter_value(int bank, int index, uint64_t before, uint64_t* packets,
+                     uint64_t* bytes) const;
+
+  uint32_t dscp_color[4] = {0, 0, 0, 0};
+  uint64_t reads_checked = 0;
+  uint64_t metered = 0;
+  uint64_t colors[4] = {0, 0, 0, 0};
+  uint64_t meter_drops = 0;
+  uint64_t rss_hashed = 0;
+
+ private:
+  struct Write {
+    int tag;
+    int opcode;
+    std::vector<Bits> beats;
+    uint64_t low;
+    uint64_t high;
+    bool done;
+    uint64_t time_ns;
+  };
+  struct Hit {
+    uint64_t issue;
+    int length;
+  };
+  struct CounterLog {
+    std::vector<Hit> hits;
+    uint64_t cleared_at = 0;
+  };
+  struct Read {
+    int tag;
+    int bank;
+    int index;
+    bool clear;
+    uint64_t high;
+    std::vector<uint64_t> slots;
+    uint64_t packets;
+    uint64_t bytes;
+  };
+
+  void fold(uint64_t issue);
+  void apply_write(const Write& w, std::vector<RssContext>* rss) const;
+  int pre_color(const Hv& hv) const;
+
+  uint64_t reset_cycle_ = 0;
+  uint64_t latency_ = 0;
+  std::vector<Write> writes_;
+  size_t folded_ = 0;
+  std::map<int, uint64_t> read_low_;
+  std::vector<Read> reads_;
+  std::map<int, CounterLog> counters_;
+  std::vector<RssContext> rss_;
+  std::vector<MeterConfig> meter_cfg_;
+  std::vector<MeterState> meter_state_;
+};
+
+#endif
