@@ -164,11 +164,49 @@ It also shows ``stash_used[6:0]``, the sum of the ``stash_count[4:0]`` outputs
 of the exact tables (stash entries visible in either epoch), and its
 high-water mark.
 
+Post section
+~~~~~~~~~~~~
+
+``dfc_rss`` and ``dfc_cntmtr`` sit side by side behind the last stage, next to
+a seven-cycle delay line (``dfc_pipe``) that carries ``meta``, ``ls`` and the
+parse flags. Both units take ``in_valid``, ``in_upd``, ``in_meta``, ``in_hv``
+and ``in_ls`` in post cycle 0, the cycle in which the last stage gives its
+output, and give their outputs in post cycle 7. Each has its own update port
+and answers only its own target.
+
+==============================  ===  =======================================================
+Port                            Dir  Use
+==============================  ===  =======================================================
+dfc_rss out_rss_valid           out  a field of the context's tuple was hashed
+dfc_rss out_rss_hash[31:0]      out  Toeplitz hash, 0 unless the header's fate is RSS
+dfc_rss out_rss_queue[11:0]     out  indirection entry at hash [6:0], entry 0 when no field
+                                     was hashed
+dfc_cntmtr time_ns[63:0]        in   time bus, for the meter time of MTR_WRITE
+dfc_cntmtr dscp_color[127:0]    in   DSCP color table from ``dfc_regs``
+dfc_cntmtr out_color[1:0]       out  ``DFC_COLOR_*``, none without a configured meter
+dfc_cntmtr out_meter_drop       out  the packet is red and its meter drops red
+==============================  ===  =======================================================
+
+The RSS unit hashes only headers whose merged fate is RSS, with the context
+in ``ls`` queue bits [5:0]. It reads the key RAM in post cycle 1, hashes in
+cycles 2 and 3 and reads the indirection RAM in cycle 4. An update slot
+writes the hash type at the handshake, the key in cycle 1 and the indirection
+word in cycle 4, so the header right behind the slot sees the write.
+
+The counter and meter unit skips headers with the frame error flag. Every
+valid counter slot in ``ls`` updates its bank with the length in ``meta``, and
+the meter named in ``ls`` colors the header with its timestamp and length.
+A counter read answers on ``upd_rsp_data`` a few cycles after the handshake,
+with packets at [63:0] and bytes at [127:64].
+
 dfc_result
 ~~~~~~~~~~
 
-Takes the post section's ``valid``, ``meta``, ``ls``, parse flags, RSS hash
-and meter color with the default queues, and registers ``m_res``.
+Takes the post section's ``valid``, ``meta``, ``ls`` and parse flags, the RSS
+outputs, the meter color and drop, and the default queues, and registers
+``m_res``. Fate RSS takes the RSS unit's queue. A meter drop turns the fate
+into drop with queue 0 and clears ``rss_v`` and the hash. A frame-error
+header always has color none.
 
 Update bus
 ----------
@@ -232,7 +270,21 @@ exact        EX_STASH_RD     entry [3:0]                 response: entry [431:0]
 resolve      ACT_WRITE       rule index [10:0], a        four actions at [96b +: 96] for rules
                              multiple of 4               index + b; mask [3:0] = banks written
 resolve      DEF_WRITE       group [3:0]                 action [95:0]; copies chosen by vis_we
+cntmtr       CNT_READ        bank [13:12], index [11:0]  clear [0]; response: packets [63:0],
+                                                         bytes [127:64]
+cntmtr       MTR_WRITE       meter [9:0]                 CIR [31:0], PIR [63:32], CBS [95:64],
+                                                         PBS [127:96], aware [128], drop red
+                                                         [129], enable [130]
+rss          RSS_KEY         context [5:0]               key [319:0] (key byte 0 at [7:0]),
+                                                         hash type [327:320]
+rss          RSS_TABLE       context [5:0], group of 16  16 queues of 12 bits at [191:0]
+                             entries [8:6]
 ===========  ==============  ==========================  =========================================
+
+The counter, meter and RSS ops do not use ``upd_vis_we`` or ``upd_stage``.
+The engine issues them in command order and does not hold them for a commit
+other than by that order. A CNT_READ completes with the response in
+completion data [191:64].
 
 An EX_WRITE must follow an EX_SEARCH or EX_READ that latched the same bucket,
 with no other exact op on that table in between. The unit checks this with an
