@@ -23,6 +23,7 @@ module dfc_counter_bank #(
   localparam COUNT_W = 64;
   localparam PAIR_W = 2 * COUNT_W;
   localparam LEN_W = `DFC_LEN_W;
+  localparam HIGH_W = COUNT_W - LEN_W;
 
   // Stage 1: RAM read
   reg                 op_1_reg;
@@ -51,12 +52,19 @@ module dfc_counter_bank #(
   reg                 prev_match_3_reg;
   wire [ COUNT_W-1:0] old_packets_3;
   wire [ COUNT_W-1:0] old_bytes_3;
+  wire [     LEN_W:0] bytes_low_3;
+  wire [  HIGH_W-1:0] bytes_carry_3;
+  wire [     LEN_W:0] packets_low_3;
+  wire [  HIGH_W-1:0] packets_carry_3;
+  wire [ COUNT_W-1:0] bytes_sum_3;
+  wire [ COUNT_W-1:0] packets_sum_3;
   reg  [  PAIR_W-1:0] new_3;
 
   // Stages 4 and 5: write back, respond and forward
   reg                 op_4_reg;
   reg  [ INDEX_W-1:0] index_4_reg;
   reg  [  PAIR_W-1:0] value_4_reg;
+  reg  [  PAIR_W-1:0] loop_4_reg;
   reg                 rsp_valid_4_reg;
   reg  [  PAIR_W-1:0] rsp_4_reg;
   reg                 op_5_reg;
@@ -107,9 +115,16 @@ module dfc_counter_bank #(
     prev_match_3_reg <= prev_match_2;
 
     index_4_reg      <= index_3_reg;
-    value_4_reg      <= new_3;
+    loop_4_reg       <= new_3;
     index_5_reg      <= index_4_reg;
     value_5_reg      <= value_4_reg;
+  end
+
+  // Load only for an operation so that synthesis keeps the loop copy apart
+  always @(posedge clk) begin
+    if (op_3_reg) begin
+      value_4_reg <= new_3;
+    end
   end
 
   always @(posedge clk) begin
@@ -157,10 +172,25 @@ module dfc_counter_bank #(
     end
   end
 
-  // Count, clear or keep
-  assign old_packets_3 = prev_match_3_reg ? value_4_reg[0+:COUNT_W] : base_3_reg[0+:COUNT_W];
-  assign old_bytes_3 = prev_match_3_reg ? value_4_reg[COUNT_W+:COUNT_W] :
+  // Count, clear or keep. The loop reads its own copy of the stage 4 value
+  // because value_4_reg also drives every RAM row and the forwarding.
+  assign old_packets_3 = prev_match_3_reg ? loop_4_reg[0+:COUNT_W] : base_3_reg[0+:COUNT_W];
+  assign old_bytes_3 = prev_match_3_reg ? loop_4_reg[COUNT_W+:COUNT_W] :
       base_3_reg[COUNT_W+:COUNT_W];
+
+  // Add into the low bits and carry into the rest. The increments are
+  // written as prefix ANDs because synthesis builds a ripple chain from a
+  // plus sign behind a late carry.
+  assign bytes_low_3 = {1'b0, old_bytes_3[0+:LEN_W]} + {1'b0, len_3_reg};
+  assign bytes_carry_3 = {HIGH_W{bytes_low_3[LEN_W]}} & ones_below(old_bytes_3[LEN_W+:HIGH_W]);
+  assign bytes_sum_3 = {old_bytes_3[LEN_W+:HIGH_W] ^ bytes_carry_3, bytes_low_3[LEN_W-1:0]};
+
+  // Count the packet
+  assign packets_low_3 = {1'b0, old_packets_3[0+:LEN_W]} + {{LEN_W{1'b0}}, 1'b1};
+  assign packets_carry_3 = {HIGH_W{packets_low_3[LEN_W]}} & ones_below(
+      old_packets_3[LEN_W+:HIGH_W]
+  );
+  assign packets_sum_3 = {old_packets_3[LEN_W+:HIGH_W] ^ packets_carry_3, packets_low_3[LEN_W-1:0]};
 
   always @* begin
     if (clear_3_reg) begin
@@ -168,12 +198,37 @@ module dfc_counter_bank #(
     end else if (read_3_reg) begin
       new_3 = {old_bytes_3, old_packets_3};
     end else begin
-      new_3 = {old_bytes_3 + {{(COUNT_W - LEN_W) {1'b0}}, len_3_reg}, old_packets_3 + 64'd1};
+      new_3 = {bytes_sum_3, packets_sum_3};
     end
   end
 
   assign rsp_valid   = rsp_valid_4_reg;
   assign rsp_packets = rsp_4_reg[0+:COUNT_W];
   assign rsp_bytes   = rsp_4_reg[COUNT_W+:COUNT_W];
+
+  // Bit i is set when every bit below i is set, from byte-wide groups
+  function [HIGH_W-1:0] ones_below;
+    input [HIGH_W-1:0] value;
+    reg [HIGH_W/8-1:0] byte_ones;
+    reg run;
+    integer i;
+    integer j;
+    begin
+      ones_below = {HIGH_W{1'b0}};
+      for (j = 0; j < HIGH_W / 8; j = j + 1) begin
+        byte_ones[j] = &value[8*j+:8];
+      end
+      for (i = 0; i < HIGH_W; i = i + 1) begin
+        run = 1'b1;
+        for (j = 0; j < i / 8; j = j + 1) begin
+          run = run & byte_ones[j];
+        end
+        for (j = 8 * (i / 8); j < i; j = j + 1) begin
+          run = run & value[j];
+        end
+        ones_below[i] = run;
+      end
+    end
+  endfunction
 
 endmodule
