@@ -82,6 +82,8 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] tp_ram_reg             [           2:TOKEN_STAGE-1];
   reg     [    TOK_W-1:0] tc_reg                 [    WRITE_STAGE:LAST_STAGE];
   reg     [    TOK_W-1:0] tp_reg                 [    WRITE_STAGE:LAST_STAGE];
+  reg     [    TOK_W-1:0] tc_loop_reg;
+  reg     [    TOK_W-1:0] tp_loop_reg;
 
   // Configuration and state RAMs
   reg     [   METERS-1:0] enabled_reg;
@@ -120,8 +122,6 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] base_tc_6_reg;
   reg     [    TOK_W-1:0] base_tp_6_reg;
   reg                     prev_token_match_6_reg;
-  wire    [    TOK_W-1:0] tc_old_6;
-  wire    [    TOK_W-1:0] tp_old_6;
   wire    [    TOK_W-1:0] tc_filled_6;
   wire    [    TOK_W-1:0] tp_filled_6;
   wire    [    TOK_W-1:0] tc_charged_6;
@@ -184,12 +184,21 @@ module dfc_meter #(
     for (k = TIME_STAGE + 2; k <= TIME_FWD_LAST; k = k + 1) begin
       last_reg[k] <= last_reg[k-1];
     end
-    tc_reg[WRITE_STAGE] <= tc_new_6;
-    tp_reg[WRITE_STAGE] <= tp_new_6;
+    if (active[TOKEN_STAGE]) begin
+      tc_reg[WRITE_STAGE] <= tc_new_6;
+      tp_reg[WRITE_STAGE] <= tp_new_6;
+    end
     for (k = WRITE_STAGE + 1; k <= LAST_STAGE; k = k + 1) begin
       tc_reg[k] <= tc_reg[k-1];
       tp_reg[k] <= tp_reg[k-1];
     end
+  end
+
+  // Copy the new tokens for the token loop alone. The copy at the write stage
+  // loads only for an active meter, so synthesis keeps the two apart.
+  always @(posedge clk) begin
+    tc_loop_reg <= tc_new_6;
+    tp_loop_reg <= tp_new_6;
   end
 
   // Update the enable flags
@@ -320,24 +329,23 @@ module dfc_meter #(
   end
 
   // Step both buckets
-  assign tc_old_6 = prev_token_match_6_reg ? tc_reg[WRITE_STAGE] : base_tc_6_reg;
-  assign tp_old_6 = prev_token_match_6_reg ? tp_reg[WRITE_STAGE] : base_tp_6_reg;
-
   dfc_meter_bucket #(
       .BURST_W (BURST_W),
       .LEN_W   (LEN_W),
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_committed (
-      .clk    (clk),
-      .refill (refill_c_5),
-      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
-      .len    (len_reg[TOKEN_STAGE-1]),
-      .tokens (tc_old_6),
-      .filled (tc_filled_6),
-      .charged(tc_charged_6),
-      .enough (tc_enough_6),
-      .full   (tc_full_6)
+      .clk           (clk),
+      .refill        (refill_c_5),
+      .burst         (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
+      .len           (len_reg[TOKEN_STAGE-1]),
+      .tokens        (base_tc_6_reg),
+      .tokens_forward(tc_loop_reg),
+      .forward       (prev_token_match_6_reg),
+      .filled        (tc_filled_6),
+      .charged       (tc_charged_6),
+      .enough        (tc_enough_6),
+      .full          (tc_full_6)
   );
 
   dfc_meter_bucket #(
@@ -346,15 +354,17 @@ module dfc_meter #(
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_peak (
-      .clk    (clk),
-      .refill (refill_p_5),
-      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
-      .len    (len_reg[TOKEN_STAGE-1]),
-      .tokens (tp_old_6),
-      .filled (tp_filled_6),
-      .charged(tp_charged_6),
-      .enough (tp_enough_6),
-      .full   (tp_full_6)
+      .clk           (clk),
+      .refill        (refill_p_5),
+      .burst         (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
+      .len           (len_reg[TOKEN_STAGE-1]),
+      .tokens        (base_tp_6_reg),
+      .tokens_forward(tp_loop_reg),
+      .forward       (prev_token_match_6_reg),
+      .filled        (tp_filled_6),
+      .charged       (tp_charged_6),
+      .enough        (tp_enough_6),
+      .full          (tp_full_6)
   );
 
   // Choose the color and the new tokens
