@@ -1,0 +1,16 @@
+# Completion FIFO proof
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -G DEPTH=4 -G WIDTH=192 --top dfc_update_cpl_fifo_formal dfc_update_cpl_fifo.v dfc_update_cpl_fifo_formal.sv
+prep -flatten -top dfc_update_cpl_fifo_formal
+
+[files]
+rtl/core/dfc_update_cpl_fifo.v
+dv/formal/dfc_update_cpl_fifo_formal.sv
