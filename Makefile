@@ -14,7 +14,7 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 TOP_HARNESS ?=
 -include dv/top/top.mk
 
-.PHONY: all ci lint elab test mutants synth top-harness tool-versions clean
+.PHONY: all ci lint elab test mutants formal synth top-harness tool-versions clean
 
 all: ci
 
@@ -41,6 +41,12 @@ top-harness: $(TOP_HARNESS)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --harness "$(TOP_HARNESS)"
+
+# Prove the queue, completion FIFO and slot schedule properties
+SBY ?= sby
+
+formal:
+	$(PYTHON) dv/formal/run.py --build $(BUILD)/formal --sby $(SBY)
 
 clean:
 	rm -rf $(BUILD)

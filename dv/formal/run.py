@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Formal proof runner."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+PROOF_DIR = ROOT / "dv/formal"
+
+
+def read_tasks(path):
+    """Task names of an .sby file, or [None] when it has none."""
+    tasks = []
+    section = None
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        header = re.match(r"^\[(\w+)\]$", line)
+        if header:
+            section = header.group(1)
+        elif section == "tasks" and line:
+            tasks += [word for word in line.split() if word != ":"][:1]
+    return tasks or [None]
+
+
+def read_kind(path, task):
+    """Proof kind and depth that apply to one task."""
+    mode = "prove"
+    depth = None
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        match = re.match(r"^(?:(\w+):\s*)?(mode|depth)\s+(\w+)$", line)
+        if not match or (match.group(1) and match.group(1) != task):
+            continue
+        if match.group(2) == "mode":
+            mode = match.group(3)
+        else:
+            depth = match.group(3)
+    kind = "induction" if mode == "prove" else "bounded"
+    return f"{kind}, depth {depth}"
+
+
+def run_proof(sby, path, task, build, timeout):
+    """Run one proof. Returns its status word."""
+    name = path.stem + (f"_{task}" if task else "")
+    work = build / name
+    command = [sby, "-f", "-d", str(work), str(path.relative_to(ROOT))]
+    if task:
+        command.append(task)
+    build.mkdir(parents=True, exist_ok=True)
+    log = build / f"{name}.log"
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "TIMEOUT"
+    status = work / "status"
+    if not status.is_file():
+        return "ERROR"
+    words = status.read_text().split()
+    return words[0] if words else "ERROR"
+
+
+def failed_assertions(build, path, task):
+    """Names of the assertions that a proof's log reports as failed."""
+    log = build / (path.stem + (f"_{task}" if task else "") + ".log")
+    if not log.is_file():
+        return []
+    names = re.findall(r"summary:\s+failed assertion (\S+)", log.read_text(errors="replace"))
+    return sorted(set(names))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--sby", default="sby")
+    parser.add_argument("--timeout", type=int, default=100, help="seconds for each proof")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    build = (ROOT / args.build).resolve()
+    proofs = [(path, task) for path in sorted(PROOF_DIR.glob("*.sby")) for task in read_tasks(path)]
+    if not proofs:
+        print("formal: no proofs found")
+        return 1
+    print(f"formal: running {len(proofs)} proofs, {args.jobs} at a time", flush=True)
+
+    # Start every proof, then report each as it ends
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        started = {}
+        for path, task in proofs:
+            future = pool.submit(run_proof, args.sby, path, task, build, args.timeout)
+            started[future] = (path, task, time.monotonic())
+        for future in concurrent.futures.as_completed(started):
+            path, task, begin = started[future]
+            status = future.result()
+            label = path.stem + (f" {task}" if task else "")
+            kind = read_kind(path, task)
+            seconds = time.monotonic() - begin
+            print(f"formal: {label:36} {kind:22} {status:8} {seconds:5.1f} s", flush=True)
+            if status != "PASS":
+                failed += 1
+                for name in failed_assertions(build, path, task):
+                    print(f"formal:   failed {name}", flush=True)
+
+    # An undecided or unfinished proof counts as a failure
+    print(f"formal: {len(proofs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
