@@ -2,54 +2,83 @@
 
 `include "dfc_defs.vh"
 
-module dfc_ingress_checker (
-    input logic                   clk,
-    input logic                   rst,
-    input logic [`DFC_TIME_W-1:0] time_ns,
-    input logic                   commit_valid,
-    input logic [`DFC_TIME_W-1:0] commit_time,
-    input logic                   commit_switch,
-    input logic                   active_epoch,
-    input logic                   hdr_valid,
-    input logic                   hdr_upd,
-    input logic [ `DFC_WIN_W-1:0] hdr_data,
-    input logic [`DFC_META_W-1:0] hdr_meta,
-    input logic [            1:0] ev_started,
-    input logic [            1:0] ev_accepted,
-    input logic [            1:0] ev_overflow,
-    input logic [            1:0] ev_frame_err,
-    input logic [            1:0] frame_start,
-    input logic [            1:0] cap_done,
-    input logic [ `DFC_WIN_W-1:0] cap_data0,
-    input logic [ `DFC_WIN_W-1:0] cap_data1,
-    input logic [`DFC_META_W-1:0] cap_meta0,
-    input logic [`DFC_META_W-1:0] cap_meta1,
-    input logic [            1:0] cap_busy,
-    input logic [`DFC_TIME_W-1:0] cap_busy_ts0,
-    input logic [`DFC_TIME_W-1:0] cap_busy_ts1,
-    input logic [            1:0] queue_refused,
-    input logic [            1:0] queue_empty,
-    input logic [            1:0] issue
+module dfc_ingress_checker #(
+    parameter int COUNT_W = $clog2(`DFC_HDR_QDEPTH + 1)
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic [    `DFC_TIME_W-1:0] time_ns,
+    input logic                       commit_valid,
+    input logic [    `DFC_TIME_W-1:0] commit_time,
+    input logic                       commit_switch,
+    input logic                       active_epoch,
+    input logic                       hdr_valid,
+    input logic                       hdr_upd,
+    input logic [     `DFC_WIN_W-1:0] hdr_data,
+    input logic [    `DFC_META_W-1:0] hdr_meta,
+    input logic [                1:0] ev_started,
+    input logic [                1:0] ev_accepted,
+    input logic [                1:0] ev_overflow,
+    input logic [                1:0] ev_frame_err,
+    input logic [                1:0] frame_start,
+    input logic [                1:0] cap_done,
+    input logic [     `DFC_WIN_W-1:0] cap_data0,
+    input logic [     `DFC_WIN_W-1:0] cap_data1,
+    input logic [    `DFC_META_W-1:0] cap_meta0,
+    input logic [    `DFC_META_W-1:0] cap_meta1,
+    input logic [                1:0] cap_busy,
+    input logic [    `DFC_TIME_W-1:0] cap_busy_ts0,
+    input logic [    `DFC_TIME_W-1:0] cap_busy_ts1,
+    input logic [                1:0] queue_refused,
+    input logic [                1:0] queue_empty,
+    input logic [                1:0] issue,
+    input logic [     `DFC_WIN_W-1:0] queue_data0,
+    input logic [     `DFC_WIN_W-1:0] queue_data1,
+    input logic [    `DFC_META_W-1:0] queue_meta0,
+    input logic [    `DFC_META_W-1:0] queue_meta1,
+    input logic [        COUNT_W-1:0] queue_count0,
+    input logic [        COUNT_W-1:0] queue_count1,
+    input logic [`DFC_SLOT_POS_W-1:0] slot_pos,
+    input logic                       slot_upd,
+    input logic                       slot_port
 );
 
   localparam int DEPTH = `DFC_HDR_QDEPTH;
+  localparam int PACE = 3;
+  localparam int WAIT_MAX = PACE * DEPTH;
+  localparam int SHARE = (`DFC_SLOT_FRAME - 2) / 2;
+  localparam logic [`DFC_SLOT_POS_W-1:0] FRAME_END = `DFC_SLOT_FRAME - 1;
 
   typedef struct {
     logic [`DFC_WIN_W-1:0]  data;
     logic [`DFC_META_W-1:0] meta;
   } header_t;
 
-  header_t                       waiting         [2][$];
-  logic    [`DFC_SLOT_POS_W-1:0] slot_model;
-  logic                          slot_upd_model;
-  logic                          slot_port_model;
-  logic                          armed_model;
-  logic    [    `DFC_TIME_W-1:0] time_model;
-  logic                          expect_valid;
-  logic                          switch_expected;
-  logic                          expect_epoch;
-  header_t                       expect_header;
-  int                            failures = 0;
+  header_t                               waiting         [2] [$];
+  logic            [`DFC_SLOT_POS_W-1:0] slot_model;
+  logic                                  slot_upd_model;
+  logic                                  slot_port_model;
+  logic                                  armed_model;
+  logic            [    `DFC_TIME_W-1:0] time_model;
+  logic                                  expect_valid;
+  logic                                  switch_expected;
+  logic                                  expect_epoch;
+  header_t                               expect_header;
+  int                                    failures = 0;
+
+  // Reference queue state seen by the concurrent checks
+  longint unsigned                       cycle_count = 0;
+  longint unsigned                       entered         [2] [$];
+  int                                    held_model      [2];
+  int                                    wait_model      [2];
+  logic            [     `DFC_WIN_W-1:0] head_data_model [2];
+  logic            [    `DFC_META_W-1:0] head_meta_model [2];
+  logic            [                1:0] head_match;
+  logic            [                1:0] refuse_model;
+  logic            [                1:0] lookup;
+  int                                    share_count     [2];
+  int                                    since_count     [2];
+  logic                                  owner_prev;
 
   // Slot schedule from its own counter
   always @(posedge clk) begin
@@ -76,6 +105,8 @@ module dfc_ingress_checker (
     if (rst) begin
       waiting[0].delete();
       waiting[1].delete();
+      entered[0].delete();
+      entered[1].delete();
       armed_model <= 1'b0;
     end else begin
       owner  = slot_port_model;
@@ -112,6 +143,7 @@ module dfc_ingress_checker (
 
       if (issued) begin
         head = waiting[owner].pop_front();
+        void'(entered[owner].pop_front());
         expect_valid <= 1'b1;
         expect_header <= head;
         expect_epoch <= (armed_model && head.meta[`DFC_META_TS+:`DFC_TIME_W] >= time_model) ?
@@ -120,6 +152,8 @@ module dfc_ingress_checker (
 
       if (pushed[0]) waiting[0].push_back('{data: cap_data0, meta: cap_meta0});
       if (pushed[1]) waiting[1].push_back('{data: cap_data1, meta: cap_meta1});
+      if (pushed[0]) entered[0].push_back(cycle_count);
+      if (pushed[1]) entered[1].push_back(cycle_count);
 
       if (commit_valid) begin
         armed_model <= 1'b1;
@@ -130,6 +164,15 @@ module dfc_ingress_checker (
 
       switch_expected <= armed_model && time_ns >= time_model && !old_left;
     end
+
+    // Publish the queue state for the next cycle
+    for (int port = 0; port < 2; port++) begin
+      held_model[port] = waiting[port].size();
+      wait_model[port] = (held_model[port] != 0) ? int'(cycle_count + 1 - entered[port][0]) : 0;
+      head_data_model[port] = (held_model[port] != 0) ? waiting[port][0].data : '0;
+      head_meta_model[port] = (held_model[port] != 0) ? waiting[port][0].meta : '0;
+    end
+    cycle_count++;
   end
 
   // Issue register contents
@@ -155,6 +198,129 @@ module dfc_ingress_checker (
       failures++;
       $error("%m: commit_switch %0b, expected %0b", commit_switch, switch_expected);
     end
+  end
+
+  // Header queues against the reference queues
+  assign head_match[0] = (held_model[0] != 0) && (queue_data0 == head_data_model[0]) &&
+      (queue_meta0 == head_meta_model[0]);
+  assign head_match[1] = (held_model[1] != 0) && (queue_data1 == head_data_model[1]) &&
+      (queue_meta1 == head_meta_model[1]);
+  assign refuse_model[0] = cap_done[0] && (held_model[0] == DEPTH) && !issue[0];
+  assign refuse_model[1] = cap_done[1] && (held_model[1] == DEPTH) && !issue[1];
+
+  queue_order :
+  assert property (@(posedge clk) disable iff (rst) (issue & ~head_match) == 2'b00)
+  else begin
+    failures++;
+    $error("%m: issued header is not the oldest of its port");
+  end
+
+  queue_refused_when_full :
+  assert property (@(posedge clk) disable iff (rst) queue_refused == refuse_model)
+  else begin
+    failures++;
+    $error("%m: refusal %b, expected %b", queue_refused, refuse_model);
+  end
+
+  queue_empty_flag :
+  assert property (@(posedge clk) disable iff (rst)
+      queue_empty == {held_model[1] == 0, held_model[0] == 0})
+  else begin
+    failures++;
+    $error("%m: empty flags %b with %0d and %0d waiting", queue_empty, held_model[0],
+           held_model[1]);
+  end
+
+  queue_occupancy :
+  assert property (@(posedge clk) disable iff (rst) (queue_count0 <= DEPTH) && (queue_count1 <= DEPTH))
+  else begin
+    failures++;
+    $error("%m: queue holds %0d and %0d headers", queue_count0, queue_count1);
+  end
+
+  queue_held :
+  assert property (@(posedge clk) disable iff (rst)
+      (queue_count0 == held_model[0]) && (queue_count1 == held_model[1]))
+  else begin
+    failures++;
+    $error("%m: queue counts %0d and %0d, expected %0d and %0d", queue_count0, queue_count1,
+           held_model[0], held_model[1]);
+  end
+
+  queue_wait_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      (wait_model[0] <= WAIT_MAX) && (wait_model[1] <= WAIT_MAX))
+  else begin
+    failures++;
+    $error("%m: oldest headers waited %0d and %0d cycles", wait_model[0], wait_model[1]);
+  end
+
+  // Slot schedule against the reference position
+  assign lookup[0] = !slot_upd && !slot_port;
+  assign lookup[1] = !slot_upd && slot_port;
+
+  always @(posedge clk) begin
+    owner_prev <= slot_port_model;
+    for (int port = 0; port < 2; port++) begin
+      if (rst || (slot_model == FRAME_END)) begin
+        share_count[port] <= 0;
+      end else if (lookup[port]) begin
+        share_count[port] <= share_count[port] + 1;
+      end
+      if (rst || lookup[port]) begin
+        since_count[port] <= 1;
+      end else begin
+        since_count[port] <= since_count[port] + 1;
+      end
+    end
+  end
+
+  slot_position :
+  assert property (@(posedge clk) disable iff (rst) slot_pos == slot_model)
+  else begin
+    failures++;
+    $error("%m: slot position %0d, expected %0d", slot_pos, slot_model);
+  end
+
+  slot_update_no_issue :
+  assert property (@(posedge clk) disable iff (rst) !slot_upd_model || (issue == 2'b00))
+  else begin
+    failures++;
+    $error("%m: header issued in update slot %0d", slot_model);
+  end
+
+  slot_issue_owner :
+  assert property (@(posedge clk) disable iff (rst) (issue & ~(2'b01 << slot_port_model)) == 2'b00)
+  else begin
+    failures++;
+    $error("%m: issue %b at slot %0d owned by port %0d", issue, slot_model, slot_port_model);
+  end
+
+  slot_port_share :
+  assert property (@(posedge clk) disable iff (rst)
+      (slot_model != FRAME_END) ||
+      ((share_count[0] + lookup[0] == SHARE) && (share_count[1] + lookup[1] == SHARE)))
+  else begin
+    failures++;
+    $error("%m: frame gave %0d and %0d lookup slots", share_count[0] + lookup[0],
+           share_count[1] + lookup[1]);
+  end
+
+  slot_port_gap :
+  assert property (@(posedge clk) disable iff (rst)
+      ((since_count[0] < PACE) || lookup[0]) && ((since_count[1] < PACE) || lookup[1]))
+  else begin
+    failures++;
+    $error("%m: %0d and %0d cycles since the last lookup slots", since_count[0], since_count[1]);
+  end
+
+  issued_port_owner :
+  assert property (@(posedge clk) disable iff (rst)
+      !hdr_valid || (hdr_meta[`DFC_META_PORT] == owner_prev))
+  else begin
+    failures++;
+    $error("%m: header of port %0d issued in a slot of port %0d", hdr_meta[`DFC_META_PORT],
+           owner_prev);
   end
 
   // Markers
@@ -311,5 +477,14 @@ bind dfc_ingress dfc_ingress_checker u_ingress_checker (
     .cap_busy_ts1 (cap_busy_ts[1]),
     .queue_refused(queue_refused),
     .queue_empty  (queue_empty),
-    .issue        (issue)
+    .issue        (issue),
+    .queue_data0  (queue_data[0]),
+    .queue_data1  (queue_data[1]),
+    .queue_meta0  (queue_meta[0]),
+    .queue_meta1  (queue_meta[1]),
+    .queue_count0 (u_queue0.count_reg),
+    .queue_count1 (u_queue1.count_reg),
+    .slot_pos     (slot_pos_reg),
+    .slot_upd     (slot_upd),
+    .slot_port    (slot_port)
 );
