@@ -2,7 +2,10 @@
 
 `include "dfc_defs.vh"
 
-module dfc_update_checker (
+module dfc_update_checker #(
+    parameter int CPL_DEPTH   = 4,
+    parameter int CPL_ENTRY_W = `DFC_CPL_W
+) (
     input logic                       clk,
     input logic                       rst,
     input logic                       s_cmd_tvalid,
@@ -25,7 +28,12 @@ module dfc_update_checker (
     input logic [`DFC_UPD_MASK_W-1:0] upd_mask,
     input logic [`DFC_UPD_DATA_W-1:0] upd_data,
     input logic                       cpl_push,
-    input logic                       cpl_full
+    input logic                       cpl_full,
+    input logic                       cpl_pop,
+    input logic                       cpl_empty,
+    input logic [    CPL_ENTRY_W-1:0] cpl_entry,
+    input logic [    CPL_ENTRY_W-1:0] cpl_head,
+    input logic [$clog2(CPL_DEPTH):0] cpl_count
 );
 
   // Quiet ports in reset
@@ -151,9 +159,50 @@ module dfc_update_checker (
   assert property (@(posedge clk) disable iff (rst) cpl_push |-> !cpl_full)
   else $error("completion pushed into a full FIFO");
 
+  // Completion FIFO against a reference queue
+  logic [CPL_ENTRY_W-1:0] cpl_model_q     [$];
+  logic [CPL_ENTRY_W-1:0] cpl_model_head;
+  int                     cpl_model_count;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cpl_model_q.delete();
+    end else begin
+      if (cpl_pop && (cpl_model_q.size() != 0)) begin
+        void'(cpl_model_q.pop_front());
+      end
+      if (cpl_push && !cpl_full) begin
+        cpl_model_q.push_back(cpl_entry);
+      end
+    end
+    cpl_model_count = cpl_model_q.size();
+    cpl_model_head  = (cpl_model_count != 0) ? cpl_model_q[0] : '0;
+  end
+
+  a_cpl_fifo_order :
+  assert property (@(posedge clk) disable iff (rst)
+      !cpl_pop || ((cpl_model_count != 0) && (cpl_head == cpl_model_head)))
+  else $error("completion FIFO head differs from the oldest completion pushed");
+
+  a_cpl_fifo_flags :
+  assert property (@(posedge clk) disable iff (rst)
+      (cpl_full == (cpl_model_count == CPL_DEPTH)) && (cpl_empty == (cpl_model_count == 0)))
+  else $error("completion FIFO flags wrong with %0d stored", cpl_model_count);
+
+  a_cpl_fifo_depth :
+  assert property (@(posedge clk) disable iff (rst) cpl_count <= CPL_DEPTH)
+  else $error("completion FIFO holds %0d entries", cpl_count);
+
+  a_cpl_fifo_count :
+  assert property (@(posedge clk) disable iff (rst) cpl_count == cpl_model_count)
+  else $error("completion FIFO count %0d, expected %0d", cpl_count, cpl_model_count);
+
 endmodule
 
-bind dfc_update dfc_update_checker u_update_checker (
+bind dfc_update dfc_update_checker #(
+    .CPL_DEPTH  (CPL_DEPTH),
+    .CPL_ENTRY_W(CPL_ENTRY_W)
+) u_update_checker (
     .clk         (clk),
     .rst         (rst),
     .s_cmd_tvalid(s_cmd_tvalid),
@@ -176,5 +225,10 @@ bind dfc_update dfc_update_checker u_update_checker (
     .upd_mask    (upd_mask),
     .upd_data    (upd_data),
     .cpl_push    (u_cpl_fifo.push),
-    .cpl_full    (u_cpl_fifo.full)
+    .cpl_full    (u_cpl_fifo.full),
+    .cpl_pop     (u_cpl_fifo.pop),
+    .cpl_empty   (u_cpl_fifo.empty),
+    .cpl_entry   (u_cpl_fifo.push_data),
+    .cpl_head    (u_cpl_fifo.head_data),
+    .cpl_count   (u_cpl_fifo.count_reg)
 );
