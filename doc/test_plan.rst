@@ -67,6 +67,79 @@ exact_stash       Exact flows that share both buckets, so the stash fills.
 jumps             A rule set that reaches every stage through jumps and defaults.
 ================  ===============================================================
 
+Formal proofs
+-------------
+
+You run the SymbiYosys proofs with ``make formal``, which prints one line per
+proof. Each unit has one harness and one ``.sby`` file in ``dv/formal/``, and
+the solver works in ``build/formal/``. Every harness
+starts from reset, drives the unit from free inputs and may assert reset again
+in any cycle. The proofs are k-induction proofs with k = 4, and each is given
+100 s. A proof that fails, is left undecided or runs out of time fails the
+target. Each property is also written as a concurrent assertion in the unit's
+bound checker (the SVA twin), so it is checked in the simulation tests as well.
+
+The header queue is proved twice. In ``any_pop`` the port's slot may come in
+any cycle. In ``slot_pace`` the port is given a slot at least once in every
+three cycles, as the slot schedule guarantees, and a waiting header must then
+leave within 12 cycles of its push. The completion FIFO is proved at the size
+that the update engine instantiates (depth 4, 192 bits) under a free
+``m_cpl_tready``, with pushes only when it is not full. The ingress proof
+leaves the taps, the time bus and the commit inputs free.
+
+Order, loss and duplication are proved by following one accepted entry,
+chosen freely by the solver. The harness counts the entries ahead of it and
+checks that it leaves after exactly those entries, with its own contents.
+Because the choice is free, the proof covers every entry.
+
+=====================  ==========================================  =========================
+Proof                  Property                                    SVA twin
+=====================  ==========================================  =========================
+dfc_hdr_queue          A followed header leaves in order, with     ``queue_order``
+                       its contents (``hq_order``)
+dfc_hdr_queue          A push is refused only when four headers    ``queue_refused_when_full``
+                       wait and none leaves
+                       (``hq_refused_when_full``)
+dfc_hdr_queue          ``empty`` matches the headers held          ``queue_empty_flag``
+                       (``hq_empty_flag``)
+dfc_hdr_queue          No more than four headers wait              ``queue_occupancy``
+                       (``hq_occupancy``)
+dfc_hdr_queue          The count equals the headers accepted       ``queue_held``
+                       less those issued (``hq_held``)
+dfc_hdr_queue          A header leaves within 12 cycles            ``queue_wait_bound``
+(``slot_pace``)        (``hq_wait_bound``)
+dfc_update_cpl_fifo    A followed completion leaves in order,      ``a_cpl_fifo_order``
+                       with its contents (``cf_order``)
+dfc_update_cpl_fifo    ``full`` and ``empty`` match the entries    ``a_cpl_fifo_flags``
+                       held (``cf_flags``)
+dfc_update_cpl_fifo    No more than four entries are held          ``a_cpl_fifo_depth``
+                       (``cf_no_overflow``)
+dfc_update_cpl_fifo    The count equals the pushes less the pops   ``a_cpl_fifo_count``
+                       (``cf_held``)
+dfc_ingress            The slot position is 0 in the first cycle   ``slot_position``
+                       after reset and counts to 31
+                       (``sl_position``)
+dfc_ingress            Positions 15 and 31 issue no header         ``slot_update_no_issue``
+                       (``sl_update_no_issue``)
+dfc_ingress            Only the owner of a position issues         ``slot_issue_owner``
+                       (``sl_issue_owner``)
+dfc_ingress            Each port has 15 lookup positions in        ``slot_port_share``
+                       every frame (``sl_share``)
+dfc_ingress            No more than three cycles pass between      ``slot_port_gap``
+                       two positions of one port (``sl_gap``)
+dfc_ingress            ``hdr_upd`` follows the update slots and    ``valid_upd_exclusive``,
+                       is never set with ``hdr_valid``             ``upd_on_update_slot``
+                       (``sl_marker``)
+dfc_ingress            An issued header carries the port that      ``issued_port_owner``
+                       owns its position (``sl_header_port``)
+=====================  ==========================================  =========================
+
+The pushes that the completion FIFO proof assumes to respect ``full`` are
+checked in simulation by ``a_cpl_fifo_room``. The harnesses also assert some
+invariants that only help induction close (queue pointer sums, the followed
+entry's storage, the remaining wait and the running frame counts). These have
+no twins.
+
 Cases for parts not built yet
 -----------------------------
 
