@@ -115,15 +115,27 @@ def unit_lists():
     return lists
 
 
+# Units whose files have no testbench of their own, by the top-level test that drives them
+TOP_TESTS = {
+    "keybuild": "jumps/1",
+    "resolve": "jumps/1",
+    "stage": "jumps/1",
+}
+
+
 def test_for(relative, lists, top_test):
-    """The unit test of the file's own unit, else the top-level test."""
+    """The unit test of the file's own unit, else a top-level test."""
     stem = Path(relative).stem.removeprefix("dfc_")
     owners = [unit for unit, entries in lists.items() if relative in entries]
     for unit in owners:
-        if stem.startswith(unit) or unit.startswith(stem.split("_")[0]):
+        if unit != "core" and (stem.startswith(unit) or unit.startswith(stem.split("_")[0])):
             return unit
-    if len(owners) == 1:
-        return owners[0]
+    own = [unit for unit in owners if unit != "core"]
+    if len(own) == 1:
+        return own[0]
+    for prefix, test in TOP_TESTS.items():
+        if stem.startswith(prefix):
+            return test
     return top_test
 
 
