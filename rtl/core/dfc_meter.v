@@ -122,6 +122,8 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] base_tc_6_reg;
   reg     [    TOK_W-1:0] base_tp_6_reg;
   reg                     prev_token_match_6_reg;
+  wire    [    TOK_W-1:0] tc_old_6;
+  wire    [    TOK_W-1:0] tp_old_6;
   wire    [    TOK_W-1:0] tc_filled_6;
   wire    [    TOK_W-1:0] tp_filled_6;
   wire    [    TOK_W-1:0] tc_charged_6;
@@ -329,23 +331,24 @@ module dfc_meter #(
   end
 
   // Step both buckets
+  assign tc_old_6 = prev_token_match_6_reg ? tc_loop_reg : base_tc_6_reg;
+  assign tp_old_6 = prev_token_match_6_reg ? tp_loop_reg : base_tp_6_reg;
+
   dfc_meter_bucket #(
       .BURST_W (BURST_W),
       .LEN_W   (LEN_W),
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_committed (
-      .clk           (clk),
-      .refill        (refill_c_5),
-      .burst         (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
-      .len           (len_reg[TOKEN_STAGE-1]),
-      .tokens        (base_tc_6_reg),
-      .tokens_forward(tc_loop_reg),
-      .forward       (prev_token_match_6_reg),
-      .filled        (tc_filled_6),
-      .charged       (tc_charged_6),
-      .enough        (tc_enough_6),
-      .full          (tc_full_6)
+      .clk    (clk),
+      .refill (refill_c_5),
+      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
+      .len    (len_reg[TOKEN_STAGE-1]),
+      .tokens (tc_old_6),
+      .filled (tc_filled_6),
+      .charged(tc_charged_6),
+      .enough (tc_enough_6),
+      .full   (tc_full_6)
   );
 
   dfc_meter_bucket #(
@@ -354,17 +357,15 @@ module dfc_meter #(
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_peak (
-      .clk           (clk),
-      .refill        (refill_p_5),
-      .burst         (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
-      .len           (len_reg[TOKEN_STAGE-1]),
-      .tokens        (base_tp_6_reg),
-      .tokens_forward(tp_loop_reg),
-      .forward       (prev_token_match_6_reg),
-      .filled        (tp_filled_6),
-      .charged       (tp_charged_6),
-      .enough        (tp_enough_6),
-      .full          (tp_full_6)
+      .clk    (clk),
+      .refill (refill_p_5),
+      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
+      .len    (len_reg[TOKEN_STAGE-1]),
+      .tokens (tp_old_6),
+      .filled (tp_filled_6),
+      .charged(tp_charged_6),
+      .enough (tp_enough_6),
+      .full   (tp_full_6)
   );
 
   // Choose the color and the new tokens

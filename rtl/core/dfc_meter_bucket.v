@@ -13,8 +13,6 @@ module dfc_meter_bucket #(
     input wire [   LEN_W-1:0] len,
 
     input  wire [BURST_W+FRAC_W-1:0] tokens,
-    input  wire [BURST_W+FRAC_W-1:0] tokens_forward,
-    input  wire                      forward,
     output wire [BURST_W+FRAC_W-1:0] filled,
     output wire [BURST_W+FRAC_W-1:0] charged,
     output wire                      enough,
@@ -32,14 +30,9 @@ module dfc_meter_bucket #(
   reg  [SUM_W-1:0] cap_less_charge_reg;
   reg  [TOK_W-1:0] cap_reg;
   wire [SUM_W-1:0] tokens_wide;
-  wire [SUM_W-1:0] forward_wide;
   wire [TOK_W-1:0] refilled;
-  wire [TOK_W-1:0] refilled_forward;
   wire [SUM_W-1:0] over_cap;
-  wire [SUM_W-1:0] over_cap_forward;
   wire [SUM_W-1:0] after_charge;
-  wire [SUM_W-1:0] after_charge_forward;
-  wire [SUM_W-1:0] after_charge_picked;
   wire             capped;
 
   // Precompute the differences
@@ -60,21 +53,11 @@ module dfc_meter_bucket #(
   assign refilled = tokens + refill_reg;
   assign over_cap = tokens_wide + refill_less_cap_reg;
   assign after_charge = tokens_wide + refill_less_charge_reg;
+  assign capped = !over_cap[SUM_W-1];
 
-  // Repeat the sums for the forwarded tokens, then pick by the match so that
-  // the late forwarding select is not at the head of the carry chains
-  assign forward_wide = {{(SUM_W - TOK_W) {1'b0}}, tokens_forward};
-  assign refilled_forward = tokens_forward + refill_reg;
-  assign over_cap_forward = forward_wide + refill_less_cap_reg;
-  assign after_charge_forward = forward_wide + refill_less_charge_reg;
-
-  // Cap or charge
-  assign capped = forward ? !over_cap_forward[SUM_W-1] : !over_cap[SUM_W-1];
-  assign after_charge_picked = forward ? after_charge_forward : after_charge;
-
-  assign filled = capped ? cap_reg : (forward ? refilled_forward : refilled);
-  assign charged = capped ? cap_less_charge_reg[TOK_W-1:0] : after_charge_picked[TOK_W-1:0];
-  assign enough = capped ? !cap_less_charge_reg[SUM_W-1] : !after_charge_picked[SUM_W-1];
+  assign filled = capped ? cap_reg : refilled;
+  assign charged = capped ? cap_less_charge_reg[TOK_W-1:0] : after_charge[TOK_W-1:0];
+  assign enough = capped ? !cap_less_charge_reg[SUM_W-1] : !after_charge[SUM_W-1];
   assign full = cap_reg;
 
 endmodule
