@@ -184,6 +184,10 @@ std::vector<CounterId> load_metering(Bench& bench, Instance& in) {
 void configure_meters(Bench& bench, Instance& in) {
   // Line-rate 64-byte frames bring about 19 bytes per ns, so these rates give all three colors
   issue(bench, in, mtr_config_command(kDefaultMeter, meter(5.0, 10.0, 3000, 6000, false, false)));
+
+  // Refused bursts of 0 leave the meter as it was
+  issue(bench, in, mtr_config_command(kDefaultMeter, meter(1.0, 1.0, 0, 6000, false, true)));
+  issue(bench, in, mtr_config_command(kDefaultMeter, meter(1.0, 1.0, 3000, 0, false, true)));
   issue(bench, in, mtr_config_command(kMeterA, meter(2.0, 4.0, 1500, 3000, false, true)));
   issue(bench, in, mtr_config_command(kMeterB, meter(3.0, 6.0, 2000, 4000, true, false)));
   issue(bench, in, mtr_config_command(kMeterC, meter(1.5, 3.0, 1000, 2000, true, true)));
@@ -335,13 +339,21 @@ void test_counters_meters(Bench& bench) {
   settle(bench);
   check_reads_settled(bench);
 
+  std::printf("counters read 0 after a reset of the receive instance\n");
+  bench.check_stats(kReceive);
+  bench.reset_instance(kReceive, 8);
+  for (const CounterId& c : used[kReceive]) read_counter(bench, bench.rx(), c, false);
+  wait_ring(bench, bench.rx());
+  settle(bench);
+  check_reads_settled(bench);
+
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
     in.on_result = nullptr;
     if (in.post.colors[DEF_COLOR_GREEN] == 0 || in.post.colors[DEF_COLOR_YELLOW] == 0 ||
         in.post.colors[DEF_COLOR_RED] == 0 || in.post.meter_drops == 0)
       bench.error(std::string(in.name) + ": the traffic did not reach every color and a red drop");
-    bench.check_stats(w);
+    if (w == kTransmit) bench.check_stats(w);
   }
   print_post(bench);
 }
@@ -429,6 +441,12 @@ void load_rss(Bench& bench, Instance& in) {
   }
   issue(bench, in, rss_key_command(5, kHashIpv4 | kHashL4, kPublishedKey));
   write_rss_table(bench, in, 5);
+
+  // Refused writes change nothing: a reserved hash type bit and a table start off a group
+  uint8_t zero_key[kRssKeyBytes] = {};
+  int zero_queues[16] = {};
+  issue(bench, in, rss_key_command(kContexts[0], 0x10 | kHashIpv4, zero_key));
+  issue(bench, in, rss_table_command(kContexts[0], 8, zero_queues));
 }
 
 void test_rss(Bench& bench) {
