@@ -413,7 +413,8 @@ CNT_READ
 MTR_CONFIG
   Sets a meter's rates in bytes per nanosecond as unsigned fixed point with 24
   fraction bits, and its burst sizes in bytes. Both buckets start full, and the
-  meter's time is the ``time_ns`` of the update slot that applies it. With
+  meter's time is ``time_ns`` in the cycle the update slot reaches the meter
+  unit, which is after the command is taken and before its completion. With
   ``enable`` 0 the meter is unconfigured and gives color none. BAD_ARG if a
   burst size is 0 while enabled.
 
@@ -421,6 +422,19 @@ RSS_KEY, RSS_TABLE
   Set a context's Toeplitz key, hash type (bit 0 IPv4 addresses, bit 1 IPv6
   addresses, bit 2 L4 ports, bit 3 inner headers) and indirection entries. RSS
   state is not shadowed and is used from the update slot that writes it.
+  BAD_ARG if hash type bits 7:4 are set, or the first entry is not a multiple
+  of 16.
+
+A header whose merged fate is RSS is hashed with the context named by queue
+bits 5:0. The tuple is taken from the inner headers when type bit 3 is set and
+a tunnel was recognised, else from the outer ones. It holds the source and
+destination addresses (IPv4 when the layer is IPv4 and bit 0 is set, IPv6 when
+it is IPv6 and bit 1 is set), then the source and destination ports when bit 2
+is set, addresses were taken and the L4 header is TCP, UDP or SCTP. The
+Toeplitz hash runs over the tuple in that order, most significant bit first,
+with the key's first byte first. With an empty tuple the hash is 0 and
+``rss_v`` is 0. The queue is the context's indirection entry at hash bits 6:0
+(entry 0 for an empty tuple).
 
 Groups and profiles take effect with the next commit, as every other rule
 state does. RSS and meter configuration does not wait for a commit.
