@@ -156,6 +156,27 @@ module dfc_update #(
   wire [`DFC_UPD_MASK_W-1:0] writer_req_mask;
   wire [`DFC_UPD_DATA_W-1:0] writer_req_data;
 
+  // Command input slice
+  wire                       cmd_tvalid;
+  wire                       cmd_tready;
+  wire [     `DFC_CMD_W-1:0] cmd_tdata;
+  wire                       cmd_tlast;
+
+  dfc_axis_slice #(
+      .WIDTH(`DFC_CMD_W)
+  ) u_cmd_slice (
+      .clk     (clk),
+      .rst     (rst),
+      .s_tvalid(s_cmd_tvalid),
+      .s_tready(s_cmd_tready),
+      .s_tdata (s_cmd_tdata),
+      .s_tlast (s_cmd_tlast),
+      .m_tvalid(cmd_tvalid),
+      .m_tready(cmd_tready),
+      .m_tdata (cmd_tdata),
+      .m_tlast (cmd_tlast)
+  );
+
   dfc_update_decode #(
       .DIRECTION (DIRECTION),
       .NUM_STAGES(NUM_STAGES),
@@ -163,10 +184,10 @@ module dfc_update #(
   ) u_decode (
       .clk            (clk),
       .rst            (rst),
-      .s_cmd_tvalid   (s_cmd_tvalid),
-      .s_cmd_tready   (s_cmd_tready),
-      .s_cmd_tdata    (s_cmd_tdata),
-      .s_cmd_tlast    (s_cmd_tlast),
+      .s_cmd_tvalid   (cmd_tvalid),
+      .s_cmd_tready   (cmd_tready),
+      .s_cmd_tdata    (cmd_tdata),
+      .s_cmd_tlast    (cmd_tlast),
       .head_valid     (head_valid),
       .head_burst     (head_burst),
       .head_bank      (head_bank),

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/core/dfc_axis_slice.v
 rtl/core/dfc_update_decode.v
 rtl/core/dfc_update_burst_buf.v
 rtl/core/dfc_update_wc_writer.v
