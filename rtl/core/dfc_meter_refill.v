@@ -12,36 +12,72 @@ module dfc_meter_refill #(
     output wire [ REFILL_W-1:0] refill
 );
 
-  localparam HALF_W = ELAPSED_W / 2;
-  localparam PART_W = RATE_W + HALF_W;
+  // Both factors are cut into bytes, so RATE_W and ELAPSED_W must be
+  // multiples of 8.
+  localparam SLICE_W = 8;
+  localparam RATE_SLICES = RATE_W / SLICE_W;
+  localparam ELAPSED_SLICES = ELAPSED_W / SLICE_W;
+  localparam COLUMNS = RATE_SLICES + ELAPSED_SLICES;
+  localparam COLUMN_W = SLICE_W + 4;
+  localparam PRODUCT_W = COLUMNS * SLICE_W;
   localparam LIMIT_W = REFILL_W - 1;
-  localparam HIGH_KEEP_W = LIMIT_W - HALF_W;
+  localparam DONE_W = 2 * SLICE_W;
 
-  reg  [  PART_W-1:0] low_part_reg;
-  reg  [  PART_W-1:0] high_part_reg;
-  wire                high_over;
-  wire [REFILL_W-1:0] sum;
-  reg  [REFILL_W-1:0] refill_reg;
+  reg     [COLUMNS*COLUMN_W-1:0] column;
+  reg     [       2*SLICE_W-1:0] part;
+  reg     [COLUMNS*COLUMN_W-1:0] column_reg;
+  reg     [       PRODUCT_W-1:0] digits;
+  reg     [  PRODUCT_W-1:DONE_W] carries;
+  wire    [    LIMIT_W-DONE_W:0] middle;
+  reg     [         LIMIT_W-1:0] low_reg;
+  reg                            over_reg;
+  integer                        i;
+  integer                        j;
+  integer                        k;
 
-  // Multiply each half of the elapsed time
-  always @(posedge clk) begin
-    low_part_reg  <= rate * elapsed[HALF_W-1:0];
-    high_part_reg <= rate * elapsed[ELAPSED_W-1:HALF_W];
-  end
-
-  // Add the halves and saturate above every burst size
-  assign high_over = |high_part_reg[PART_W-1:HIGH_KEEP_W];
-  assign sum = {{(REFILL_W - PART_W) {1'b0}}, low_part_reg} +
-      {1'b0, high_part_reg[HIGH_KEEP_W-1:0], {HALF_W{1'b0}}};
-
-  always @(posedge clk) begin
-    if (high_over || sum[LIMIT_W]) begin
-      refill_reg <= {1'b1, {LIMIT_W{1'b0}}};
-    end else begin
-      refill_reg <= sum;
+  // Multiply byte by byte and add up each byte column
+  always @* begin
+    column = {(COLUMNS * COLUMN_W) {1'b0}};
+    for (i = 0; i < RATE_SLICES; i = i + 1) begin
+      for (j = 0; j < ELAPSED_SLICES; j = j + 1) begin
+        part = rate[i*SLICE_W+:SLICE_W] * elapsed[j*SLICE_W+:SLICE_W];
+        column[(i+j)*COLUMN_W+:COLUMN_W] = column[(i+j)*COLUMN_W+:COLUMN_W] +
+            {{(COLUMN_W - SLICE_W) {1'b0}}, part[SLICE_W-1:0]};
+        column[(i+j+1)*COLUMN_W+:COLUMN_W] = column[(i+j+1)*COLUMN_W+:COLUMN_W] +
+            {{(COLUMN_W - SLICE_W) {1'b0}}, part[2*SLICE_W-1:SLICE_W]};
+      end
     end
   end
 
-  assign refill = refill_reg;
+  // Register the column sums
+  always @(posedge clk) begin
+    column_reg <= column;
+  end
+
+  // Lay the column sums out as two words. The first and last columns hold one
+  // byte each and never carry, so the two lowest bytes are final already.
+  always @* begin
+    digits  = {PRODUCT_W{1'b0}};
+    carries = {(PRODUCT_W - DONE_W) {1'b0}};
+    for (k = 0; k < COLUMNS; k = k + 1) begin
+      digits[k*SLICE_W+:SLICE_W] = column_reg[k*COLUMN_W+:SLICE_W];
+      if ((k > 0) && (k < COLUMNS - 1)) begin
+        carries[(k+1)*SLICE_W+:COLUMN_W-SLICE_W] = column_reg[k*COLUMN_W+SLICE_W+:COLUMN_W-SLICE_W];
+      end
+    end
+  end
+
+  // Add the words up to the limit. Above it the product is only tested for
+  // zero, so the carry into the limit stands in for the rest of the add.
+  assign middle = {1'b0, digits[LIMIT_W-1:DONE_W]} + {1'b0, carries[LIMIT_W-1:DONE_W]};
+
+  always @(posedge clk) begin
+    low_reg <= {middle[LIMIT_W-DONE_W-1:0], digits[DONE_W-1:0]};
+    over_reg <= middle[LIMIT_W-DONE_W] || (|digits[PRODUCT_W-1:LIMIT_W]) ||
+        (|carries[PRODUCT_W-1:LIMIT_W]);
+  end
+
+  // Saturate above every burst size
+  assign refill = over_reg ? {1'b1, {LIMIT_W{1'b0}}} : {1'b0, low_reg};
 
 endmodule
