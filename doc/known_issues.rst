@@ -16,9 +16,10 @@ Features not built yet
   with BAD_OPCODE, and fate RSS gives queue 0, hash 0 and ``rss_v`` 0.
 * The length correction at ``tlast`` for frames longer than the window is not
   built, because it feeds only the counters and meters.
-* The cuckoo mover's displacement search is not built. An insert whose two
-  buckets are full goes to the stash, so the 95% fill target cannot be met
-  yet.
+* The exact fill to 95% is tested in the suite (``exact_fill``) on the
+  transmit instance only. Each insert takes at least two update slots, so the
+  transmit fill runs for about 211,000 cycles (12 minutes in the simulator),
+  and the receive fill (``+fill=rx``, about 413,000 cycles) is run by hand.
 * The coverage, formal, synthesis and layout targets are not built.
 
 Failing tests
