@@ -19,7 +19,7 @@ Features not built yet
 * The exact fill to 95% is tested in the suite (``exact_fill``) on the
   transmit instance only. Each insert takes at least two update slots, so the
   transmit fill runs for about 211,000 cycles (12 minutes in the simulator),
-  and the receive fill (``+fill=rx``, about 413,000 cycles) is run by hand.
+  and the receive fill (``+fill=rx``, about 440,000 cycles) is run by hand.
 * The coverage, formal, synthesis and layout targets are not built.
 
 Failing tests

@@ -333,7 +333,7 @@ void FillRun::run() {
 }  // namespace
 
 // The transmit instance by default, because a fill of the receive instance runs for about
-// 410,000 cycles; +fill=rx selects it
+// 440,000 cycles; +fill=rx selects it
 void test_exact_fill(Bench& bench) {
   bench.power_up();
   const std::string choice = bench.context->commandArgsPlusMatch("fill=");
