@@ -393,10 +393,22 @@ WC_SEGSWAP
 EX_INSERT
   EXISTS if an entry with the key is visible in the shadow epoch. The entry is
   placed in the lowest free way of the table-0 bucket, else the lowest free way
-  of the table-1 bucket, else the lowest free stash entry, else the insert gives
-  STASH_FULL. A free place is invisible in both epochs. The entry becomes
-  visible in the shadow epoch. Info bits 1:0 give the place (0 table 0, 1
-  table 1, 2 stash), bits 3:2 the way and bits 15:4 the bucket or stash entry.
+  of the table-1 bucket. A free place is invisible in both epochs. When both
+  buckets are full, the cuckoo mover searches for a displacement path, and
+  only if it finds none does the entry take the lowest free stash entry, else
+  the insert gives STASH_FULL. The entry becomes visible in the shadow epoch.
+  Info bits 1:0 give the place (0 table 0, 1 table 1, 2 stash), bits 3:2 the
+  way and bits 15:4 the bucket or stash entry.
+
+  The search is breadth-first and reads at most 64 buckets. It lists the
+  key's table-0 bucket, then its table-1 bucket. It takes the listed buckets in
+  order, and for each full bucket it lists the bucket in the other table that
+  each way's entry would move to, ways 0 to 3, unless that bucket is listed
+  already, so no path visits a bucket twice. The first listed bucket beyond
+  the key's own two that has a free way ends the search, and the path to it
+  (at most eight moves) is executed from its free end: each entry is copied
+  with both its visibility bits into the lowest free way of its other bucket,
+  and the new key takes the way that the first move freed.
 
 EX_DELETE
   MISSING if no entry with the key is visible in the shadow epoch. Makes it
