@@ -406,9 +406,10 @@ EX_INSERT
   each way's entry would move to, ways 0 to 3, unless that bucket is listed
   already, so no path visits a bucket twice. The first listed bucket beyond
   the key's own two that has a free way ends the search, and the path to it
-  (at most eight moves) is executed from its free end: each entry is copied
-  with both its visibility bits into the lowest free way of its other bucket,
-  and the new key takes the way that the first move freed.
+  (at most eight moves) is executed from its free end. The last entry on the
+  path is copied with both its visibility bits into the lowest free way of
+  that bucket, each earlier entry into the way that the move after it freed,
+  and the new key into the way that the first entry left.
 
 EX_DELETE
   MISSING if no entry with the key is visible in the shadow epoch. Makes it
