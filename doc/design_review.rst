@@ -24,27 +24,32 @@ S1 to S6 from a second one.
      - high
      - Forward every in-flight update of the same meter, tokens into the token
        update and the newest time into the elapsed-time subtraction.
-     - Not covered yet. The meter unit is not built.
+     - ``cntmtr`` unit test (every header on one meter, A, B, A patterns) and
+       the ``counters_meters`` top-level test, against the reference meter.
    * - R2
      - The meter's add, cap, compare and subtract form four carry chains in one
        loop cycle, far over 3.125 ns at the slow corner.
      - medium
      - Precompute refill minus length, refill minus cap and cap minus length a
        cycle earlier, so the loop is three parallel adds and a select.
-     - Not covered yet. The meter unit is not built.
+     - Synthesis of ``dfc_cntmtr`` alone (``make synth TOP=dfc_cntmtr``), in
+       ``syn/README.rst``.
    * - R3
      - A 64-rule burst writes 64 actions into one single-port action RAM, one
        per update slot, so a burst needs 64 slots (20 M rules/s).
      - medium
      - Four action banks by rule index modulo 4, one action per bank per slot.
-     - PENDING
+     - ``burst_rate`` top-level test (77 M rules/s back to back) and the
+       ``update`` unit test.
    * - R4
      - A cuckoo path visits bucket A twice. Bucket words are written whole from
        the copies read in the search, so the second write of A restores a
        stale way and an entry is lost.
      - high
      - The displacement search refuses a path that visits a bucket twice.
-     - Not covered yet. The displacement search is not built.
+     - The mover's bound checker (no bucket listed twice), the mover model
+       (``make mover-model``), the ``update`` unit test and the ``exact_fill``
+       top-level test.
    * - R5
      - During a move one entry sits in two ways with the same key. A one-hit
        assumption fails, and the move writes into a visible place.
@@ -52,7 +57,9 @@ S1 to S6 from a second one.
      - A move keeps the entry's visibility bits and is the one write allowed
        into a visible place. The hit select is a priority select whose
        assertion allows equal duplicates.
-     - PENDING
+     - The duplicate-hit assertion in the exact table's checker, the ``exact``
+       unit test (moves with duplicates), and ``exact_fill``, which looks up
+       flows on every slot of their port while they are moved.
    * - R6
      - The stash is full and an insert is refused. The host deletes a stashed
        entry and retries, but the place stays visible in the active epoch, so
@@ -61,7 +68,8 @@ S1 to S6 from a second one.
      - Places are freed by the commit's view copy. Stash entries move back
        right after the copy. A retry after a delete succeeds after the next
        commit.
-     - PENDING
+     - ``stash_retry`` top-level test, and the ``exact`` and ``update`` unit
+       tests.
    * - R7
      - A port 1 header stamped T - 2 waits while a port 0 header stamped T
        flips the epoch, so the port 1 header gets the new rules, depending on
@@ -70,7 +78,7 @@ S1 to S6 from a second one.
      - While a commit is armed each header's epoch comes from its own
        timestamp against T. The switch waits until no older header is waiting
        or being captured on either port.
-     - PENDING
+     - ``commit_edge`` and ``commit_both_ports_below`` top-level tests.
    * - R8
      - A frame ends during reset and another starts in the first cycle after
        it, or a command's last beat arrives after a reset that cut it. The tap
@@ -78,32 +86,36 @@ S1 to S6 from a second one.
      - medium
      - Taps follow tvalid and tlast through reset. The command ring restarts
        at a command boundary with the instance's reset.
-     - PENDING
+     - ``reset_rx``, ``reset_tx`` and ``power_on`` top-level tests, and the
+       ``update`` unit test (reset in mid-command and mid-burst).
    * - R9
      - A burst followed by a commit stalls the engine for the L-cycle drain, so
        a commit per burst brings the insert rate to about 60 M rules/s.
      - medium
      - A burst after a commit writes its rows and actions during the drain and
        sets its visibility after the copy.
-     - PENDING
+     - ``burst_rate`` top-level test (76 M rules/s with a commit after every
+       burst).
    * - S1
      - A meter with PIR 1 B/ns, PBS 100,000 B, CIR 0.001 B/ns and CBS 10,000 B
        sees a 1,000-byte packet every 1 ms. Clamping the elapsed time to the
        larger bucket's fill time (100 us) credits the committed bucket 100 B
        per packet instead of 1,000 B, so conforming traffic turns yellow.
      - high
-     - Clamp the elapsed time for each bucket to that bucket's own fill time
-       before the multiply.
-     - Not covered yet. The meter unit is not built. The rule is in the
-       specification and the case in the test plan.
+     - Saturate the elapsed time at 2^40 - 1 ns and cap each bucket at its
+       own burst size, which equals clamping the elapsed time to each bucket's
+       own fill time.
+     - ``cntmtr`` unit test and ``counters_meters`` top-level test, both with
+       this case.
    * - S2
      - A sender marks 1,514-byte frames with an IPv4 total length of 46. The
        meter and byte counter are charged 60 bytes, about 25 times too little.
      - high
      - Count the true length. Hold an open frame's counter update to its tlast,
        and charge the meter the difference from the estimate then.
-     - Not covered yet. Counters and meters are not built. The rule is in the
-       specification and the case in the test plan.
+     - Not covered. The rule is in the specification and the case in the test
+       plan, but the correction at tlast is not built, so the case still fails
+       and is listed in the known issues.
    * - S3
      - Rule 5 denies a subnet and rule 6 allows a wider range. Changing rule 5
        needs a delete, a commit, an insert and a second commit, and between the
@@ -112,7 +124,7 @@ S1 to S6 from a second one.
      - Two spare 64-rule segments per stage and a segment map with a copy per
        epoch. The host writes the replacement segment into a spare and swaps
        it in with one commit.
-     - PENDING
+     - ``seg_replace`` top-level test and the ``wcam`` unit test.
    * - S4
      - A delete of rules 0 to 63, a commit and a burst into 0 to 63 are queued.
        The burst is refused or succeeds depending on when it arrives, or it
@@ -121,7 +133,7 @@ S1 to S6 from a second one.
      - A burst writes during the commit wait only if all its rules are
        invisible in both epochs. Otherwise it waits for the view copy and is
        checked then.
-     - PENDING
+     - ``burst_behind_commit`` top-level test and the ``update`` unit test.
    * - S5
      - The PTP clock steps back by 1 s. Every meter then sees a negative
        elapsed time, keeps its later time and refills nothing for a second, so
@@ -129,8 +141,8 @@ S1 to S6 from a second one.
      - high
      - A time behind the meter's by more than 1,000 ns refills nothing but is
        taken as the meter's new time.
-     - Not covered yet. The meter unit is not built. The rule is in the
-       specification and the case in the test plan.
+     - ``cntmtr`` unit test and ``counters_meters`` top-level test, both with
+       a 1 s step back.
    * - S6
      - The tap frame trackers must survive the instance reset, so nothing
        clears them at power-up. A tracker that wakes up inside a frame drops
@@ -138,4 +150,4 @@ S1 to S6 from a second one.
      - medium
      - A power-on reset input, ``por``, clears the frame trackers. The
        instance resets leave them running.
-     - PENDING
+     - ``power_on`` top-level test, from random initial state.
