@@ -35,19 +35,19 @@ module dfc_exact_table #(
   localparam ROWS = 1 << ROW_W;
   localparam COLS = 1 << COL_W;
 
-  reg     [ VIS_W-1:0] vis_reg      [0:BUCKETS-1];
-  reg     [ VIS_W-1:0] vis_kept     [0:BUCKETS-1];
-  reg     [ VIS_W-1:0] vis_written  [0:BUCKETS-1];
-  reg     [ VIS_W-1:0] vis_set;
-  reg     [ VIS_W-1:0] vis_value;
-  reg     [  ROWS-1:0] row_hit;
-  reg     [  COLS-1:0] col_hit;
-  reg     [ VIS_W-1:0] vis_read_reg;
-  reg     [WORD_W-1:0] latch_reg;
-  reg     [WORD_W-1:0] write_word;
-  integer              bucket;
-  integer              w;
-  integer              e;
+  reg     [BUCKETS*VIS_W-1:0] vis_reg;
+  reg     [BUCKETS*VIS_W-1:0] vis_kept;
+  reg     [BUCKETS*VIS_W-1:0] vis_written;
+  reg     [        VIS_W-1:0] vis_set;
+  reg     [        VIS_W-1:0] vis_value;
+  reg     [         ROWS-1:0] row_hit;
+  reg     [         COLS-1:0] col_hit;
+  reg     [        VIS_W-1:0] vis_read_reg;
+  reg     [       WORD_W-1:0] latch_reg;
+  reg     [       WORD_W-1:0] write_word;
+  integer                     bucket;
+  integer                     w;
+  integer                     e;
 
   // Merge the new entry into the latched word
   always @* begin
@@ -104,23 +104,26 @@ module dfc_exact_table #(
   // copies the written value.
   always @* begin
     for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
-      vis_kept[bucket] = view_copy ? copy_view(vis_reg[bucket], view_copy_epoch) : vis_reg[bucket];
-      vis_written[bucket] = (vis_reg[bucket] & ~vis_set) | (vis_value & vis_set);
+      vis_kept[bucket*VIS_W+:VIS_W] = view_copy ?
+          copy_view(vis_reg[bucket*VIS_W+:VIS_W], view_copy_epoch) : vis_reg[bucket*VIS_W+:VIS_W];
+      vis_written[bucket*VIS_W+:VIS_W] = (vis_reg[bucket*VIS_W+:VIS_W] & ~vis_set) |
+          (vis_value & vis_set);
       if (view_copy) begin
-        vis_written[bucket] = copy_view(vis_written[bucket], view_copy_epoch);
+        vis_written[bucket*VIS_W+:VIS_W] =
+            copy_view(vis_written[bucket*VIS_W+:VIS_W], view_copy_epoch);
       end
     end
   end
 
+  // Hold the views in one flat vector, because the layout flow refuses an
+  // inferred memory over 4,096 bits.
   always @(posedge clk) begin
     if (rst) begin
-      for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
-        vis_reg[bucket] <= {VIS_W{1'b0}};
-      end
+      vis_reg <= {(BUCKETS * VIS_W) {1'b0}};
     end else begin
       for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
-        vis_reg[bucket] <= (row_hit[bucket/COLS] && col_hit[bucket%COLS]) ? vis_written[bucket] :
-            vis_kept[bucket];
+        vis_reg[bucket*VIS_W+:VIS_W] <= (row_hit[bucket/COLS] && col_hit[bucket%COLS]) ?
+            vis_written[bucket*VIS_W+:VIS_W] : vis_kept[bucket*VIS_W+:VIS_W];
       end
     end
   end
@@ -130,7 +133,7 @@ module dfc_exact_table #(
     if (rst) begin
       vis_read_reg <= {VIS_W{1'b0}};
     end else if (read_en) begin
-      vis_read_reg <= vis_reg[index];
+      vis_read_reg <= vis_reg[index*VIS_W+:VIS_W];
     end
   end
 
