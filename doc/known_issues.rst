@@ -1,26 +1,56 @@
 Known issues
 ============
 
-Each line names a missing feature, a missed target or a failing test, with
-its reason. Tests listed here still run in ``make test``. Their failures are
-reported as known and do not fail the target.
+Each line names a missing feature, a missed target, a weakness or a failing
+test, with its reason. Tests listed here still run in ``make test``. Their
+failures are reported as known and do not fail the target.
 
 Features not built yet
 ----------------------
 
-* Counters and meters (``dfc_cntmtr``) are not built. ``CNT_READ`` and
-  ``MTR_CONFIG`` are answered with BAD_OPCODE, the result color is always
-  none, and counter updates named by actions are dropped at the end of the
-  pipeline.
-* RSS (``dfc_rss``) is not built. ``RSS_KEY`` and ``RSS_TABLE`` are answered
-  with BAD_OPCODE, and fate RSS gives queue 0, hash 0 and ``rss_v`` 0.
-* The length correction at ``tlast`` for frames longer than the window is not
-  built, because it feeds only the counters and meters.
-* The exact fill to 95% is tested in the suite (``exact_fill``) on the
-  transmit instance only. Each insert takes at least two update slots, so the
-  transmit fill runs for about 211,000 cycles (12 minutes in the simulator),
-  and the receive fill (``+fill=rx``, about 440,000 cycles) is run by hand.
-* The coverage, formal, synthesis and layout targets are not built.
+* The byte-count and meter correction at ``tlast`` for frames longer than the
+  capture window is not built. Such frames are counted and charged with the
+  length from their outer IP header, or 128 bytes for other frames, so a
+  sender that understates its IP length is undercharged (design review S2).
+* The coverage target is not built. A plain Verilator build of the whole
+  top-level harness takes about 22 minutes on this machine, which does not fit
+  the CI budget, so line and branch coverage has not been measured.
+* ``make pnr``, the equivalence check of a routed netlist and the gate-level
+  test of the synthesized netlist are not built. The whole of ``dfc_top`` did
+  not finish synthesis on a 23 GB machine (it ran out of memory after 10
+  minutes 46 seconds in mapping), so only units synthesized alone have been
+  timed.
+
+Missed or partly measured targets
+---------------------------------
+
+* The 95% exact fill is run in the suite (``exact_fill``) on the transmit
+  instance only. Each insert takes at least two update slots, so the transmit
+  fill runs for about 211,000 cycles (12 minutes in the simulator). The
+  receive fill (``+fill=rx``, about 440,000 cycles) reached 95.0% in a hand
+  run of the plain Verilator build and is not in the suite.
+* ``dfc_meter`` synthesized alone misses 3,125 ps by 0.3 ps in the ideal-clock
+  report (5 ps of slack by the estimate), on its peak-token loop. Inside
+  ``dfc_cntmtr`` the unit meets with 43 ps. See ``syn/README.rst``.
+
+Weaknesses
+----------
+
+* ``dfc_hdr_queue`` does not guard a pop on an empty queue. The ingress only
+  pops a queue that is not empty, which the formal proof assumes and the
+  ingress checker asserts.
+* ``dfc_update_cpl_fifo`` works only for a power-of-two depth, because its
+  pointers wrap at their width. ``dfc_update`` uses a depth of 4.
+* The order in which the exact table picks between equal duplicate hits
+  cannot be seen at its outputs, so no test checks it.
+* The update unit test's transmit configuration (``+define+TB_TRANSMIT``) is
+  not run by ``make test``, because the test list has no place for defines.
+* The top-level bench's ``drain`` can return while a header sits between its
+  capture and its queue. The tests that depend on the last header drain
+  twice.
+* A write-1-to-clear of an interrupt status bit in the same cycle as the
+  hardware sets it is not tested at the top level, because that cycle cannot
+  be chosen from the ports.
 
 Failing tests
 -------------
