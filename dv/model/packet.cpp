@@ -125,7 +125,9 @@ class Builder {
     if (ip.version == 4) {
       const int ihl = ip.ihl_override ? ip.ihl_override : 5 + ip.v4_option_words;
       const int hlen = (5 + ip.v4_option_words) * 4;
-      const uint16_t total = static_cast<uint16_t>(frame_len > start ? frame_len - start : 0);
+      const int true_total = frame_len > start ? frame_len - start : 0;
+      const uint16_t total =
+          static_cast<uint16_t>(ip.length_field >= 0 ? ip.length_field : true_total);
       const uint8_t version = ip.wrong_version ? 6 : 4;
       b.push_back(static_cast<uint8_t>(version << 4 | (ihl & 0xF)));
       b.push_back(ip.tos);
@@ -169,8 +171,9 @@ class Builder {
 
     // IPv6 fixed header
     const int ext_count = static_cast<int>(ip.ext.size());
+    const int true_payload = frame_len > start + 40 ? frame_len - start - 40 : 0;
     const uint16_t payload =
-        static_cast<uint16_t>(frame_len > start + 40 ? frame_len - start - 40 : 0);
+        static_cast<uint16_t>(ip.length_field >= 0 ? ip.length_field : true_payload);
     const uint8_t first_next = ext_count ? ip.ext[0] : final_proto;
     const uint8_t version = ip.wrong_version ? 4 : 6;
     put(b, 4, uint64_t(version) << 28 | uint64_t(ip.tos) << 20 | (ip.flow_label & 0xFFFFF));

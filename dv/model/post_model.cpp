@@ -10,6 +10,7 @@
 namespace {
 
 const uint64_t kOpen = ~uint64_t(0);
+const size_t kDoubtfulLimit = 12;
 
 uint64_t add_capped(uint64_t tokens, uint32_t rate, uint64_t elapsed, uint32_t burst) {
   const unsigned __int128 sum =
@@ -140,6 +141,8 @@ void PostModel::reset(uint64_t cycle, int latency) {
   rss_.assign(kRssContexts, RssContext());
   meter_cfg_.assign(kMeters, MeterConfig());
   meter_state_.assign(kMeters, MeterState());
+  ended_.clear();
+  held_.clear();
   for (uint32_t& d : dscp_color) d = 0;
 }
 
@@ -183,6 +186,8 @@ bool PostModel::on_completion(const Command& c, const Bits& got, uint64_t cycle,
   r.high = cycle;
   r.packets = got.get(DEF_CPL_DATA, 64);
   r.bytes = got.get(DEF_CPL_DATA + 64, 64);
+  last_read_packets = r.packets;
+  last_read_bytes = r.bytes;
   for (uint64_t x = low + 1; x < cycle; ++x) {
     const int64_t back = static_cast<int64_t>(cycle + 1 - x);
     const int position = static_cast<int>(((next_position - back) % DEF_SLOT_FRAME + DEF_SLOT_FRAME) %
@@ -305,10 +310,7 @@ std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostReque
 }
 
 void PostModel::apply(const PostOutcome& o, const PostRequest& req, const Hv& hv,
-                      uint64_t issue) {
-  const int length = static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
-  for (int b = 0; b < 4; ++b)
-    if (req.cnt_v[b]) counters_[b * kCounters + req.cnt[b]].hits.push_back({issue, length});
+                      uint64_t issue, const FrameLength& frame) {
   if (o.meter >= 0) {
     meter_state_[o.meter] = o.state;
     ++metered;
@@ -316,6 +318,67 @@ void PostModel::apply(const PostOutcome& o, const PostRequest& req, const Hv& hv
     if (o.result.color == DEF_COLOR_RED && meter_cfg_[o.meter].drop_red) ++meter_drops;
   }
   if (o.result.rss_v) ++rss_hashed;
+
+  // Count a frame that ended in the window now, and hold a longer one to its tlast
+  Held h;
+  h.req = req;
+  h.issue = issue;
+  h.bytes = frame.bytes;
+  h.meter = o.meter;
+  h.color = o.result.color;
+  h.difference = frame.ended ? 0 : frame.bytes - static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
+  auto ended = ended_.find(frame.frame_id);
+  if (frame.ended) {
+    release(h, issue);
+  } else if (ended != ended_.end()) {
+    release(h, ended->second);
+  } else {
+    held_[frame.frame_id] = h;
+  }
+  if (ended != ended_.end()) ended_.erase(ended);
+}
+
+void PostModel::frame_ended(int frame_id, uint64_t cycle) {
+  auto it = held_.find(frame_id);
+  if (it == held_.end()) {
+    ended_[frame_id] = cycle;
+    return;
+  }
+  const Held h = it->second;
+  held_.erase(it);
+  release(h, cycle);
+}
+
+// A frame that ended before its header reached the post section is counted in slot order.
+// A later tlast puts the update at some point up to L cycles after it, so reads in between
+// may or may not include it.
+void PostModel::release(const Held& h, uint64_t end_cycle) {
+  const uint64_t post_start = h.issue + latency_ - DEF_POST_LAT - DEF_RESULT_LAT;
+  const uint64_t settled = end_cycle < post_start ? h.issue : end_cycle + latency_;
+  for (int b = 0; b < 4; ++b)
+    if (h.req.cnt_v[b])
+      counters_[b * kCounters + h.req.cnt[b]].hits.push_back({h.issue, settled, h.bytes, false});
+  if (h.meter >= 0 && h.difference != 0) charge_difference(h.meter, h.color, h.difference);
+}
+
+// Charge the buckets the packet took from, with tokens held between 0 and the burst size
+void PostModel::charge_difference(int meter, int color, int difference) {
+  if (color != DEF_COLOR_GREEN && color != DEF_COLOR_YELLOW) return;
+  ++corrections;
+  const MeterConfig& cfg = meter_cfg_[meter];
+  MeterState& st = meter_state_[meter];
+  const int64_t charge = static_cast<int64_t>(difference) * (int64_t(1) << kTokenFraction);
+  auto take = [&](uint64_t& tokens, uint32_t burst) {
+    if (charge > 0 && tokens < static_cast<uint64_t>(charge)) {
+      ++clipped_corrections;
+      tokens = 0;
+      return;
+    }
+    const int64_t cap = static_cast<int64_t>(burst) << kTokenFraction;
+    tokens = static_cast<uint64_t>(std::min(static_cast<int64_t>(tokens) - charge, cap));
+  };
+  if (color == DEF_COLOR_GREEN) take(st.tc, cfg.cbs);
+  take(st.tp, cfg.pbs);
 }
 
 void PostModel::counter_value(int bank, int index, uint64_t before, uint64_t* packets,
@@ -325,7 +388,7 @@ void PostModel::counter_value(int bank, int index, uint64_t before, uint64_t* pa
   auto it = counters_.find(bank * kCounters + index);
   if (it == counters_.end()) return;
   for (const Hit& h : it->second.hits)
-    if (h.issue >= it->second.cleared_at && h.issue < before) {
+    if (!h.cleared && h.settled < before) {
       ++*packets;
       *bytes += static_cast<uint64_t>(h.length);
     }
@@ -336,32 +399,69 @@ void PostModel::settle(uint64_t first_unchecked, std::vector<std::string>* error
     const Read r = reads_.front();
     reads_.erase(reads_.begin());
     ++reads_checked;
+    std::vector<Hit>& hits = counters_[r.bank * kCounters + r.index].hits;
     uint64_t matched = kOpen;
+    uint64_t chosen = 0;
+    bool too_many = false;
+    std::vector<size_t> doubtful;
     uint64_t low_packets = 0;
     uint64_t high_packets = 0;
-    for (size_t i = 0; i < r.slots.size(); ++i) {
+    uint64_t low_bytes = 0;
+    uint64_t high_bytes = 0;
+    for (size_t i = 0; i < r.slots.size() && matched == kOpen && !too_many; ++i) {
+      const uint64_t slot = r.slots[i];
       uint64_t packets;
       uint64_t bytes;
-      counter_value(r.bank, r.index, r.slots[i], &packets, &bytes);
-      if (i == 0) low_packets = packets;
-      high_packets = packets;
-      if (packets == r.packets && bytes == r.bytes) {
-        matched = r.slots[i];
-        break;
+      counter_value(r.bank, r.index, slot, &packets, &bytes);
+      doubtful.clear();
+      for (size_t k = 0; k < hits.size(); ++k)
+        if (!hits[k].cleared && hits[k].issue < slot && slot <= hits[k].settled)
+          doubtful.push_back(k);
+      if (i == 0) {
+        low_packets = packets;
+        low_bytes = bytes;
+      }
+      high_packets = packets + doubtful.size();
+      high_bytes = bytes;
+      for (size_t k : doubtful) high_bytes += static_cast<uint64_t>(hits[k].length);
+      too_many = doubtful.size() > kDoubtfulLimit;
+
+      // Try every set of the held updates that the read may include
+      for (uint64_t subset = 0; !too_many && subset < (uint64_t(1) << doubtful.size()); ++subset) {
+        uint64_t p = packets;
+        uint64_t b = bytes;
+        for (size_t k = 0; k < doubtful.size(); ++k)
+          if ((subset >> k) & 1) {
+            ++p;
+            b += static_cast<uint64_t>(hits[doubtful[k]].length);
+          }
+        if (p == r.packets && b == r.bytes) {
+          matched = slot;
+          chosen = subset;
+          break;
+        }
       }
     }
     if (matched == kOpen) {
-      char msg[240];
+      char msg[300];
       std::snprintf(msg, sizeof msg,
                     "counter %d/%d read (tag %d) gave %llu packets %llu bytes, expected %llu to "
-                    "%llu packets over %zu update slots",
+                    "%llu packets and %llu to %llu bytes over %zu update slots%s",
                     r.bank, r.index, r.tag, static_cast<unsigned long long>(r.packets),
                     static_cast<unsigned long long>(r.bytes),
                     static_cast<unsigned long long>(low_packets),
-                    static_cast<unsigned long long>(high_packets), r.slots.size());
+                    static_cast<unsigned long long>(high_packets),
+                    static_cast<unsigned long long>(low_bytes),
+                    static_cast<unsigned long long>(high_bytes), r.slots.size(),
+                    too_many ? ", with too many held updates in doubt to check" : "");
       errors->push_back(msg);
       continue;
     }
-    if (r.clear) counters_[r.bank * kCounters + r.index].cleared_at = matched;
+    if (r.clear) {
+      for (Hit& h : hits)
+        if (h.settled < matched) h.cleared = true;
+      for (size_t k = 0; k < doubtful.size(); ++k)
+        if ((chosen >> k) & 1) hits[doubtful[k]].cleared = true;
+    }
   }
 }

@@ -64,6 +64,13 @@ Command mtr_config_command(int meter, const MeterConfig& cfg);
 Command rss_key_command(int context, int hash_type, const uint8_t* key);
 Command rss_table_command(int context, int first, const int* queues);
 
+// True length of a header's frame, and whether the frame ended in the window
+struct FrameLength {
+  int frame_id = -1;
+  int bytes = 0;
+  bool ended = true;
+};
+
 // A header's result after the post section, with the meter state it leaves
 struct PostOutcome {
   Result result;
@@ -85,15 +92,23 @@ class PostModel {
 
   std::vector<PostOutcome> outcomes(const Result& base, const PostRequest& req, const Hv& hv,
                                     uint64_t issue, uint64_t ts, std::string* error);
-  void apply(const PostOutcome& o, const PostRequest& req, const Hv& hv, uint64_t issue);
+  void apply(const PostOutcome& o, const PostRequest& req, const Hv& hv, uint64_t issue,
+             const FrameLength& frame);
+
+  // A frame's tlast on a tap, which releases its held counter update and meter difference
+  void frame_ended(int frame_id, uint64_t cycle);
 
   // Check the counter reads whose headers, all accepted before first_unchecked, are applied
   void settle(uint64_t first_unchecked, std::vector<std::string>* errors);
   size_t pending_reads() const { return reads_.size(); }
 
-  // Packets and bytes of one counter from the headers accepted before a cycle
+  // Packets and bytes of one counter that every read in the given slot must include
   void counter_value(int bank, int index, uint64_t before, uint64_t* packets,
                      uint64_t* bytes) const;
+
+  // Data of the last counter read completed
+  uint64_t last_read_packets = 0;
+  uint64_t last_read_bytes = 0;
 
   uint32_t dscp_color[4] = {0, 0, 0, 0};
   uint64_t reads_checked = 0;
@@ -101,6 +116,8 @@ class PostModel {
   uint64_t colors[4] = {0, 0, 0, 0};
   uint64_t meter_drops = 0;
   uint64_t rss_hashed = 0;
+  uint64_t corrections = 0;          // nonzero meter differences charged at tlast
+  uint64_t clipped_corrections = 0;  // differences larger than the tokens left
 
  private:
   struct Write {
@@ -112,13 +129,23 @@ class PostModel {
     bool done;
     uint64_t time_ns;
   };
+  // A read in slot s sees a hit when s > settled, and may see it when issue < s <= settled
   struct Hit {
     uint64_t issue;
+    uint64_t settled;
     int length;
+    bool cleared;
   };
   struct CounterLog {
     std::vector<Hit> hits;
-    uint64_t cleared_at = 0;
+  };
+  struct Held {
+    PostRequest req;
+    uint64_t issue;
+    int bytes;
+    int meter;
+    int color;
+    int difference;
   };
   struct Read {
     int tag;
@@ -134,6 +161,8 @@ class PostModel {
   void fold(uint64_t issue);
   void apply_write(const Write& w, std::vector<RssContext>* rss) const;
   int pre_color(const Hv& hv) const;
+  void release(const Held& h, uint64_t end_cycle);
+  void charge_difference(int meter, int color, int difference);
 
   uint64_t reset_cycle_ = 0;
   uint64_t latency_ = 0;
@@ -145,6 +174,8 @@ class PostModel {
   std::vector<RssContext> rss_;
   std::vector<MeterConfig> meter_cfg_;
   std::vector<MeterState> meter_state_;
+  std::map<int, uint64_t> ended_;  // tlast cycle by frame id
+  std::map<int, Held> held_;       // by frame id, until its tlast
 };
 
 #endif

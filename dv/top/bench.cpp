@@ -327,6 +327,7 @@ void Instance::expect_header(const Accepted& a) {
   e.len_est = len_est;
   e.start_cycle = a.start_cycle;
   e.frame_id = a.frame_id;
+  e.frame_length = static_cast<int>(it->second.packet.bytes.size());
   e.consecutive = it->second.beat_gap == 0;
   const std::vector<uint8_t>& bytes = it->second.packet.bytes;
   e.head.assign(bytes.begin(), bytes.begin() + std::min<size_t>(bytes.size(), 128));
@@ -374,6 +375,8 @@ std::vector<Result> Instance::options(const Expected& e, std::vector<PostRequest
 
 void Instance::step_models(uint64_t cycle, bool por, uint64_t time_ns, const TapBeat beats[2]) {
   ingress.step(cycle, por, in_reset, beats, time_ns);
+  for (int p = 0; p < 2; ++p)
+    if (beats[p].valid && beats[p].last) post.frame_ended(beats[p].frame_id, cycle);
   for (const Accepted& a : ingress.accepted) expect_header(a);
   for (int id : ingress.refused) {
     frames.erase(id);
@@ -424,14 +427,18 @@ void Instance::check_result(uint64_t cycle) {
     }
     if (!post_error.empty()) bench.error(std::string(name) + ": " + post_error);
   }
+  FrameLength frame;
+  frame.frame_id = e.frame_id;
+  frame.bytes = e.frame_length;
+  frame.ended = e.header.ended;
   bool match = false;
   for (size_t i = 0; i < allowed.size() && !match; ++i)
     if (got_bits == allowed[i].bits()) {
       match = true;
-      post.apply(outcomes[i], requests[request_of[i]], e.hv, e.header.issue_cycle);
+      post.apply(outcomes[i], requests[request_of[i]], e.hv, e.header.issue_cycle, frame);
     }
   if (!match && !outcomes.empty())
-    post.apply(outcomes[0], requests[request_of[0]], e.hv, e.header.issue_cycle);
+    post.apply(outcomes[0], requests[request_of[0]], e.hv, e.header.issue_cycle, frame);
   if (!match) {
     std::string want;
     for (size_t i = 0; i < allowed.size(); ++i)

@@ -167,6 +167,7 @@ struct Expected {
   bool len_est;
   uint64_t start_cycle;
   int frame_id;
+  int frame_length;           // bytes of the whole frame
   bool consecutive;           // first two beats on consecutive cycles
   std::vector<uint8_t> head;  // captured bytes, for mismatch reports
 };
