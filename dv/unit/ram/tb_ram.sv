@@ -262,8 +262,8 @@ endmodule
 
 module tb_ram;
 
-  localparam int SP_PORTS = 8;
-  localparam int TP_PORTS = 5;
+  localparam int SP_PORTS = 9;
+  localparam int TP_PORTS = 6;
   localparam int WATCHDOG_CYCLES = 40000;
 
   logic clk;
@@ -342,6 +342,18 @@ module tb_ram;
       .reads(sp_reads[5])
   );
 
+  // Single-port, shallower than one macro
+  tb_ram_sp_port #(
+      .DEPTH(64),
+      .WIDTH(96),
+      .NAME ("sp 64x96 macros")
+  ) u_sp_64x96 (
+      .clk(clk),
+      .done(sp_done[8]),
+      .errors(sp_errors[8]),
+      .reads(sp_reads[8])
+  );
+
   // Single-port, narrow macros
   tb_ram_sp_port #(
       .DEPTH(300),
@@ -416,6 +428,18 @@ module tb_ram;
       .done(tp_done[4]),
       .errors(tp_errors[4]),
       .reads(tp_reads[4])
+  );
+
+  // Two-port, shallower than one macro
+  tb_ram_1r1w_port #(
+      .DEPTH(64),
+      .WIDTH(100),
+      .NAME ("1r1w 64x100 macros")
+  ) u_tp_64x100 (
+      .clk(clk),
+      .done(tp_done[5]),
+      .errors(tp_errors[5]),
+      .reads(tp_reads[5])
   );
 
   // Watchdog
