@@ -33,6 +33,25 @@ void MoverTable::view_copy(int epoch) {
   for (MoverEntry& e : stash_) copy(e);
 }
 
+// Stash entries in index order, each into the lowest free way of its table-0 bucket, else of
+// its table-1 bucket
+void MoverTable::move_back() {
+  for (int i = 0; i < kStash; ++i) {
+    MoverEntry& entry = stash_[i];
+    if (!entry.vis) continue;
+    const int bucket[2] = {entry.alt, stash_bucket1_[i]};
+    for (int t = 0; t < 2; ++t) {
+      const int w = lowest_free(t, bucket[t]);
+      if (w < 0) continue;
+      MoverEntry moved = entry;
+      moved.alt = bucket[1 - t];
+      table_[t][bucket[t]][w] = moved;
+      entry = MoverEntry{};
+      break;
+    }
+  }
+}
+
 // One random walk. Each step reads a bucket; a full bucket gives up one way, drawn by the LFSR,
 // whose entry leads to its alternate bucket. Ways leading back to a bucket of the path are
 // skipped, and the walk fails when every way does or after eight moves.
@@ -162,6 +181,7 @@ MoverOutcome MoverTable::insert(int64_t id, int bucket0, int bucket1, uint8_t vi
     if (!stash_[i].vis) {
       entry.alt = bucket0;
       stash_[i] = entry;
+      stash_bucket1_[i] = bucket1;
       out.place = MoverPlace{2, i, 0};
       ++stored_;
       return out;

@@ -56,6 +56,7 @@ class MoverTable {
   static const int kWays = 4;
   static const int kStash = 16;
   static const int kMaxMoves = 8;
+  static const int kSearchReads = 64;  // bucket reads of the hardware's breadth-first search
 
   enum Policy { kWalk, kBreadth };
 
@@ -68,11 +69,15 @@ class MoverTable {
   // Visibility copy of a commit: epoch's bits into the other epoch
   void view_copy(int epoch);
 
+  // Move stash entries back after a commit's copy
+  void move_back();
+
   int stash_used() const;
   int stored() const { return stored_; }
   const MoverEntry& way(int table, int bucket, int w) const { return table_[table][bucket][w]; }
   MoverEntry& way(int table, int bucket, int w) { return table_[table][bucket][w]; }
   const MoverEntry& stash(int i) const { return stash_[i]; }
+  MoverEntry& stash(int i) { return stash_[i]; }
 
   int buckets;
   Policy policy;
@@ -82,6 +87,7 @@ class MoverTable {
  private:
   std::vector<std::array<MoverEntry, kWays>> table_[2];
   std::array<MoverEntry, kStash> stash_;
+  std::array<int, kStash> stash_bucket1_{};  // a stash entry's alt holds its table-0 bucket
   int stored_ = 0;
 
   int lowest_free(int table, int bucket) const;

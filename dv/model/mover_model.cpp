@@ -160,6 +160,25 @@ void check_revisits(MoverTable::Policy policy, int budget, const std::string& na
          name + ": the one way that leaves the path is taken");
 }
 
+// Commit move-back: stash entries in index order, table-0 bucket first
+void check_move_back() {
+  MoverTable pair(1024, MoverTable::kBreadth, MoverTable::kSearchReads);
+  for (int i = 0; i < 11; ++i) pair.insert(i, 5, 7, 1);
+
+  // Free table-0 way 2 and table-1 way 1, as deletes and the commit's copy would
+  pair.way(0, 5, 2).vis = 0;
+  pair.way(1, 7, 1).vis = 0;
+  pair.move_back();
+  const MoverEntry& first = pair.way(0, 5, 2);
+  const MoverEntry& second = pair.way(1, 7, 1);
+  expect(first.vis == 1 && first.id == 8 && first.alt == 7 && second.vis == 1 &&
+             second.id == 9 && second.alt == 5,
+         "move-back: stash entries 0 and 1 fill table 0, then table 1");
+  expect(!pair.stash(0).vis && !pair.stash(1).vis && pair.stash(2).id == 10 &&
+             pair.stash_used() == 1,
+         "move-back: the third stash entry stays");
+}
+
 struct Candidate {
   const char* name;
   MoverTable::Policy policy;
@@ -186,6 +205,7 @@ int main() {
     int buckets;
   } instances[] = {{"receive", 1024}, {"transmit", 512}};
 
+  check_move_back();
   for (const Candidate& c : candidates) {
     std::printf("%s%s: at most %d moves per path\n", c.name, c.chosen ? " (chosen)" : "",
                 MoverTable::kMaxMoves);

@@ -370,15 +370,15 @@ void CoreModel::reset() {
     for (Vis& v : t) v = Vis{};
   for (auto& t : rng_)
     for (Vis& v : t) v = Vis{};
-  st_.assign(stages_, StageState{});
+  st_.assign(stages_, StageState(ex_buckets_));
   for (StageState& s : st_) {
     s.wc.assign(segments(), std::array<Vis, 64>{});
     for (int e = 0; e < 2; ++e) {
       s.map[e].resize(segments());
       for (int i = 0; i < segments(); ++i) s.map[e][i] = i;
     }
-    for (int t = 0; t < 2; ++t) s.table[t].assign(ex_buckets_, std::array<ExPlace, 4>{});
   }
+  last_insert_ = MoverOutcome{};
   cmd_done = 0;
   for (uint32_t& c : cmd_err) c = 0;
   commits = 0;
@@ -396,10 +396,14 @@ int CoreModel::bucket(int table, const Bits& key) const {
 
 int CoreModel::stash_used() const {
   int n = 0;
-  for (const StageState& s : st_)
-    for (const ExPlace& p : s.stash)
-      if (p.vis.any()) ++n;
+  for (const StageState& s : st_) n += s.exact.stash_used();
   return n;
+}
+
+MoverOutcome CoreModel::probe_insert(int stage, const Bits& key) const {
+  MoverTable copy = st_[stage].exact;
+  return copy.insert(static_cast<int64_t>(st_[stage].keys.size()), bucket(0, key), bucket(1, key),
+                     static_cast<uint8_t>(1u << (1 - active_)));
 }
 
 bool CoreModel::action_ok(const Action& a, int stage) const {
@@ -606,6 +610,7 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
       Bits key(320);
       key.set_bits(0, h, 64, 192);
       key.set_bits(192, beats[1], 0, 128);
+      last_insert_ = MoverOutcome{};
       if (c.opcode == DEF_OP_EX_INSERT && !action_ok(Action::from_bits(beats[1], 128), stage)) {
         c.status = DEF_ST_BAD_ARG;
         return c;
@@ -613,20 +618,23 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
       StageState& s = st_[stage];
       const int b[2] = {bucket(0, key), bucket(1, key)};
 
-      // Find the entry visible in the shadow epoch
-      ExPlace* hit = nullptr;
+      // Find the entry visible in the shadow epoch, wherever the mover has put it
+      MoverEntry* hit = nullptr;
       uint32_t hit_info = 0;
+      auto matches = [&](const MoverEntry& e) {
+        return (e.vis >> shadow & 1u) && s.keys[static_cast<size_t>(e.id)] == key;
+      };
       for (int t = 0; t < 2 && !hit; ++t)
-        for (int w = 0; w < 4 && !hit; ++w) {
-          ExPlace& p = s.table[t][b[t]][w];
-          if (p.vis.v[shadow] && p.key == key) {
-            hit = &p;
+        for (int w = 0; w < MoverTable::kWays && !hit; ++w) {
+          MoverEntry& e = s.exact.way(t, b[t], w);
+          if (matches(e)) {
+            hit = &e;
             hit_info = t | w << 2 | b[t] << 4;
           }
         }
-      for (int i = 0; i < 16 && !hit; ++i)
-        if (s.stash[i].vis.v[shadow] && s.stash[i].key == key) {
-          hit = &s.stash[i];
+      for (int i = 0; i < MoverTable::kStash && !hit; ++i)
+        if (matches(s.exact.stash(i))) {
+          hit = &s.exact.stash(i);
           hit_info = 2 | i << 4;
         }
 
@@ -635,7 +643,7 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
           c.status = DEF_ST_MISSING;
           return c;
         }
-        hit->vis.v[shadow] = false;
+        hit->vis = static_cast<uint8_t>(hit->vis & ~(1u << shadow));
         c.info = hit_info;
         return c;
       }
@@ -644,26 +652,15 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
         return c;
       }
 
-      // Lowest free way of table 0, then table 1, then the stash
-      ExPlace* place = nullptr;
-      for (int t = 0; t < 2 && !place; ++t)
-        for (int w = 0; w < 4 && !place; ++w)
-          if (!s.table[t][b[t]][w].vis.any()) {
-            place = &s.table[t][b[t]][w];
-            c.info = t | w << 2 | b[t] << 4;
-          }
-      for (int i = 0; i < 16 && !place; ++i)
-        if (!s.stash[i].vis.any()) {
-          place = &s.stash[i];
-          c.info = 2 | i << 4;
-        }
-      if (!place) {
+      // Free way of either bucket, a displacement path, then the stash
+      last_insert_ = s.exact.insert(static_cast<int64_t>(s.keys.size()), b[0], b[1],
+                                    static_cast<uint8_t>(1u << shadow));
+      if (last_insert_.refused) {
         c.status = DEF_ST_STASH_FULL;
-        c.info = 0;
         return c;
       }
-      place->key = key;
-      place->vis.v[shadow] = true;
+      s.keys.push_back(key);
+      c.info = last_insert_.info();
       return c;
     }
 
@@ -686,7 +683,7 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
     case DEF_OP_COMMIT:
       active_ = shadow;
       view_copy();
-      stash_move_back();
+      for (StageState& s : st_) s.exact.move_back();
       ++commits;
       return c;
   }
@@ -704,27 +701,7 @@ void CoreModel::view_copy() {
     for (auto& seg : s.wc)
       for (Vis& v : seg) copy(v);
     s.map[1 - e] = s.map[e];
-    for (int t = 0; t < 2; ++t)
-      for (auto& bucket_ways : s.table[t])
-        for (ExPlace& p : bucket_ways) copy(p.vis);
-    for (ExPlace& p : s.stash) copy(p.vis);
-  }
-}
-
-void CoreModel::stash_move_back() {
-  for (StageState& s : st_) {
-    for (ExPlace& entry : s.stash) {
-      if (!entry.vis.any()) continue;
-      const int b[2] = {bucket(0, entry.key), bucket(1, entry.key)};
-      ExPlace* place = nullptr;
-      for (int t = 0; t < 2 && !place; ++t)
-        for (int w = 0; w < 4 && !place; ++w)
-          if (!s.table[t][b[t]][w].vis.any()) place = &s.table[t][b[t]][w];
-      if (!place) continue;
-      place->key = entry.key;
-      place->vis = entry.vis;
-      entry.vis = Vis{};
-    }
+    s.exact.view_copy(e);
   }
 }
 

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "bits.h"
+#include "mover.h"
 #include "packet.h"
 
 // Match fields. The first twelve are the class-code tables in table order.
@@ -168,6 +169,12 @@ class CoreModel {
   int segments() const { return wc_rules_ / 64 + 2; }
   int bucket(int table, const Bits& key) const;
 
+  // Exact placement of one stage, with the key of each mover id
+  const MoverTable& exact_table(int stage) const { return st_[stage].exact; }
+  const Bits& exact_key(int stage, int64_t id) const { return st_[stage].keys[id]; }
+  const MoverOutcome& last_insert() const { return last_insert_; }
+  MoverOutcome probe_insert(int stage, const Bits& key) const;
+
   // Statistics
   uint32_t cmd_done = 0;
   uint32_t cmd_err[8] = {};
@@ -186,24 +193,22 @@ class CoreModel {
     bool v[2] = {false, false};
     bool any() const { return v[0] || v[1]; }
   };
-  struct ExPlace {
-    Bits key{320};
-    Vis vis;
-  };
   struct StageState {
+    explicit StageState(int buckets)
+        : exact(buckets, MoverTable::kBreadth, MoverTable::kSearchReads) {}
     std::vector<std::array<Vis, 64>> wc;
     std::vector<int> map[2];
-    std::vector<std::array<ExPlace, 4>> table[2];
-    std::array<ExPlace, 16> stash;
+    MoverTable exact;
+    std::vector<Bits> keys;
   };
   int active_ = 0;
+  MoverOutcome last_insert_;
   Vis lpm_[12][32];
   Vis rng_[2][16];
   std::vector<StageState> st_;
 
   bool action_ok(const Action& a, int stage) const;
   void view_copy();
-  void stash_move_back();
   Completion run(const std::vector<Bits>& beats, int actual_beats, bool last_ok);
 };
 
