@@ -113,9 +113,8 @@ S1 to S6 from a second one.
      - high
      - Count the true length. Hold an open frame's counter update to its tlast,
        and charge the meter the difference from the estimate then.
-     - Not covered. The rule is in the specification and the case in the test
-       plan, but the correction at tlast is not built, so the case still fails
-       and is listed in the known issues.
+     - ``length_true`` top-level test. The correction at tlast is not built,
+       so the test fails and is listed in the known issues.
    * - S3
      - Rule 5 denies a subnet and rule 6 allows a wider range. Changing rule 5
        needs a delete, a commit, an insert and a second commit, and between the

@@ -509,7 +509,10 @@ was not, the update is held until the frame's ``tlast`` (at most one open
 frame per port) and made then with the counted length. The meter colors the
 packet with the estimated length at lookup, and the difference between the
 true and the estimated length is charged to the buckets it took from when the
-frame ends.
+frame ends. A charge larger than the tokens left empties the bucket, and a
+negative difference returns tokens up to the burst size. The held update is
+made within L cycles of the frame's ``tlast``, so a counter read or a header
+on the same meter in that window may see it or not.
 
 The 1,024 meters are RFC 2698 two-rate three-color meters, color-blind or
 color-aware. The pre-color in color-aware mode comes from the header's DSCP

@@ -55,4 +55,7 @@ Weaknesses
 Failing tests
 -------------
 
-None listed.
+* test: length_true fails because the correction at ``tlast`` is not built.
+  Twelve 1,514-byte frames whose IPv4 total length says 46 count 720 bytes
+  instead of 18,168, and stay green where the reference meter turns them
+  yellow and red.
