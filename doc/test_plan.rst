@@ -64,7 +64,29 @@ reset_rx,         Each instance's reset alone in mid-traffic and mid-command
 reset_tx          while the other runs on, with a frame and a command in the
                   first cycle after reset.
 exact_stash       Exact flows that share both buckets, so the stash fills.
+exact_displace    Inserts whose two buckets are full but which the mover places
+                  by displacement, with lookups of the moved flow and the key.
+exact_fill        Seeded random flows to 95% of the transmit instance's exact
+                  places with no refusal and the stash never over 16, and flows
+                  looked up on every slot while the mover displaces them.
+stash_retry       Stash full, refusal, delete, refusal again before the commit,
+                  commit and a successful retry.
 jumps             A rule set that reaches every stage through jumps and defaults.
+seg_replace       A rule replaced at its own priority by writing a spare segment
+                  and swapping it in with one commit, under traffic.
+burst_behind_     A delete, a commit and a burst into the same rules queued back
+commit            to back, and the same burst sent after the commit.
+power_on          Power-on reset from random state, and frames in the first
+                  cycle after reset on every tap.
+commit_both_      Commit times with headers stamped T - 1 and T on different
+ports_below       ports, accepted in either order.
+counters_meters   Every packet on one counter and one meter at line rate, A, B,
+                  A patterns, reads with and without clear, the slow committed
+                  bucket case and a backward step of the time bus.
+rss               RSS contexts, hash types, inner and outer tuples and the
+                  indirection tables.
+length_true       Frames longer than the window whose IP length understates
+                  them must be counted and charged their true length.
 ================  ===============================================================
 
 Formal proofs
@@ -140,20 +162,11 @@ invariants that only help induction close (queue pointer sums, the followed
 entry's storage, the remaining wait and the running frame counts). These have
 no twins.
 
-Cases for parts not built yet
------------------------------
+Other checks
+------------
 
-These cases enter the suite with the units they test.
-
-* Meters: every packet on one meter at line rate, and A, B, A patterns,
-  against the reference meter (design review R1). Synthesis timing of the
-  token loop (R2).
-* Meters: PIR 1 B/ns, PBS 100,000 B, CIR 0.001 B/ns, CBS 10,000 B and a
-  1,000-byte packet every 1 ms must stay green (S1).
-* Counters and meters: 1,514-byte frames whose IPv4 total length says 46 must
-  be counted and charged 1,514 bytes (S2).
-* Meters: a backward step of the time bus by 1 s must not stop the refill
-  (S5).
-* Cuckoo mover: a seeded random fill to 95% with no refusal and the stash
-  never over 16, a path that would visit a bucket twice (R4), and a flow
-  looked up on every slot while it is displaced (R4, R5).
+``make mover-model`` runs the C++ model of the mover's search policy over
+eight seeds per instance and fails when the 95% fill is not reached with no
+refusal and the stash never over 16. ``make range-cover`` checks the
+range-to-prefix cover of the reference document "Efficient FPGA Architecture
+for DPDK Flow Rules Processing", section III-B, on its example.
