@@ -21,7 +21,7 @@ all: ci
 # Run every CI step, then fail if any of them failed
 ci:
 	@status=0; \
-	for step in lint test elab formal mutants; do \
+	for step in lint elab formal mutants test; do \
 	  echo "ci: $$step"; \
 	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; status=1; }; \
 	done; \
