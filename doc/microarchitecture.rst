@@ -237,9 +237,11 @@ upd_rsp_data[2047:0] s    read data
 Each unit drives ``upd_ready`` high only when the request targets it (and its
 stage) and the ``upd`` marker is at its input. ``dfc_core`` ORs the readies
 and the responses, which are 0 from units not addressed. A response comes
-when the marker leaves the unit. Write ops have no response. A write and the
-visibility change of the same op take effect together, between the header
-ahead of the update slot and the header behind it.
+when the marker leaves the unit. Write ops have no response. Read ops
+(EX_SEARCH, EX_READ, EX_STASH_RD and CNT_READ) carry zero visibility fields
+and mask, and no data other than the search key and the clear bit. A write
+and the visibility change of the same op take effect together, between the
+header ahead of the update slot and the header behind it.
 
 ===========  ==============  ==========================  =========================================
 Target       Op              upd_addr                    upd_data and upd_mask

@@ -85,6 +85,36 @@ module dfc_update_checker #(
   ))
   else $error("update request changed before upd_ready");
 
+  // Read ops carry no visibility write and no data they do not use
+  localparam int CNT_CLEAR_BIT = 0;
+
+  logic                       read_op;
+  logic [`DFC_UPD_DATA_W-1:0] read_data_used;
+
+  always_comb begin
+    read_op = 1'b0;
+    read_data_used = '0;
+    if (upd_target == `DFC_TGT_EXACT) begin
+      read_op = (upd_op == `DFC_UOP_EX_SEARCH) || (upd_op == `DFC_UOP_EX_READ) ||
+          (upd_op == `DFC_UOP_EX_STASH_RD);
+      if (upd_op == `DFC_UOP_EX_SEARCH) read_data_used[`DFC_EX_KEY_W-1:0] = '1;
+    end else if (upd_target == `DFC_TGT_CNTMTR) begin
+      read_op = (upd_op == `DFC_UOP_CNT_READ);
+      read_data_used[CNT_CLEAR_BIT] = 1'b1;
+    end
+  end
+
+  a_read_no_vis :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_valid && read_op |-> upd_vis_we == 2'b00 && upd_vis_val == 2'b00)
+  else $error("read op %0d of target %0d carries visibility fields", upd_op, upd_target);
+
+  a_read_no_data :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_valid && read_op |-> upd_mask == '0 && (upd_data & ~read_data_used) == '0)
+  else
+    $error("read op %0d of target %0d carries a mask or data it does not use", upd_op, upd_target);
+
   // Commands in arrival order
   logic [23:0] order_q      [$];
   logic [23:0] pending_head;
