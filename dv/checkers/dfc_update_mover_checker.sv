@@ -5,22 +5,26 @@
 module dfc_update_mover_checker #(
     parameter int NODES = 64
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     start,
-    input logic                     done,
-    input logic                     found,
-    input logic [              3:0] state,
-    input logic                     req_valid,
-    input logic [`DFC_UPD_OP_W-1:0] req_op,
-    input logic [              1:0] req_vis_we,
-    input logic                     rsp_valid,
-    input logic [        NODES-1:0] node_valid,
-    input logic [        NODES-1:0] node_table,
-    input logic [`DFC_EX_ALT_W-1:0] node_bucket[NODES],
-    input logic [              3:0] node_depth [NODES],
-    input logic [              6:0] count,
-    input logic [              5:0] head
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       start,
+    input logic                       done,
+    input logic                       found,
+    input logic [                3:0] state,
+    input logic                       req_valid,
+    input logic [  `DFC_UPD_OP_W-1:0] req_op,
+    input logic [`DFC_UPD_ADDR_W-1:0] req_addr,
+    input logic [                1:0] req_vis_we,
+    input logic [                1:0] req_vis_val,
+    input logic [     `DFC_EXE_W-1:0] req_entry,
+    input logic                       req_done,
+    input logic                       rsp_valid,
+    input logic [          NODES-1:0] node_valid,
+    input logic [          NODES-1:0] node_table,
+    input logic [  `DFC_EX_ALT_W-1:0] node_bucket[NODES],
+    input logic [                3:0] node_depth [NODES],
+    input logic [                6:0] count,
+    input logic [                5:0] head
 );
 
   localparam logic [3:0] S_IDLE = 4'd0;
@@ -87,6 +91,13 @@ module dfc_update_mover_checker #(
       req_valid && req_op == `DFC_UOP_EX_WRITE |-> req_vis_we == 2'b11)
   else $error("mover write without both visibility bits");
 
+  // A request stays up, unchanged, until the engine has put it on the bus
+  a_req_held :
+  assert property (@(posedge clk) disable iff (rst) req_valid && !req_done |=> req_valid && $stable(
+      {req_op, req_addr, req_vis_we, req_vis_val, req_entry}
+  ))
+  else $error("mover request dropped or changed before it was taken");
+
   a_ops :
   assert property (@(posedge clk) disable iff (rst)
       req_valid |-> req_op == `DFC_UOP_EX_READ || req_op == `DFC_UOP_EX_WRITE)
@@ -121,7 +132,11 @@ bind dfc_update_mover dfc_update_mover_checker u_mover_checker (
     .state      (state_reg),
     .req_valid  (req_valid),
     .req_op     (req_op),
+    .req_addr   (req_addr),
     .req_vis_we (req_vis_we),
+    .req_vis_val(req_vis_val),
+    .req_entry  (req_entry),
+    .req_done   (req_done),
     .rsp_valid  (rsp_valid),
     .node_valid (node_valid_reg),
     .node_table (node_table_reg),
