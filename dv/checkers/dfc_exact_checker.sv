@@ -35,7 +35,11 @@ module dfc_exact_checker #(
     input logic                                 stash_hit,
     input logic [               `DFC_ACT_W-1:0] stash_action,
     input logic [            `DFC_EX_STASH-1:0] stash_match,
-    input logic [ `DFC_EX_STASH*`DFC_EXE_W-1:0] stash_entries
+    input logic [ `DFC_EX_STASH*`DFC_EXE_W-1:0] stash_entries,
+    input logic [                          7:0] s3_markers,
+    input logic [                          3:0] s4_markers,
+    input logic [                          8:0] rsp_markers,
+    input logic [                          2:0] hit_markers
 );
 
   localparam int INDEX_W = $clog2(EX_BUCKETS);
@@ -98,6 +102,36 @@ module dfc_exact_checker #(
   else begin
     failures++;
     $error("%m: upd_ready during reset");
+  end
+
+  // Reset empties the pipeline. The registers start random, so the checks
+  // begin once reset has been held for the unit's latency.
+  int   reset_cycles = 0;
+  logic reset_settled;
+  logic in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst) reset_cycles <= 0;
+    else if (reset_cycles < LAT) reset_cycles <= reset_cycles + 1;
+  end
+
+  assign reset_settled = rst && (reset_cycles == LAT);
+  assign in_flight = (|s3_markers) || (|s4_markers) || (|rsp_markers) || (|hit_markers) ||
+      (|way_match);
+
+  response_in_reset :
+  assert property (@(posedge clk) reset_settled |-> !upd_rsp_valid && !ex_hit)
+  else begin
+    failures++;
+    $error("%m: response or hit during reset");
+  end
+
+  pipeline_empty_in_reset :
+  assert property (@(posedge clk) reset_settled |-> !in_flight)
+  else begin
+    failures++;
+    $error("%m: lookup or op in flight during reset, stage 3 %b, stage 4 %b, responses %b",
+           s3_markers, s4_markers, rsp_markers);
   end
 
   // Responses
@@ -270,5 +304,9 @@ bind dfc_exact dfc_exact_checker #(
     .stash_hit     (s5_stash_hit_reg),
     .stash_action  (s5_stash_action_reg),
     .stash_match   (stash_match),
-    .stash_entries (stash_entries)
+    .stash_entries (stash_entries),
+    .s3_markers    ({s3_lookup_reg, s3_op_reg}),
+    .s4_markers    ({s4_lookup_reg, s4_search_reg, s4_read_reg, s4_stash_read_reg}),
+    .rsp_markers   ({s5_rsp_reg, s6_rsp_reg, s7_rsp_reg}),
+    .hit_markers   ({s5_stash_hit_reg, s6_hit_reg, s7_hit_reg})
 );
