@@ -3,7 +3,8 @@
 `include "dfc_defs.vh"
 
 module dfc_cntmtr_checker #(
-    parameter int TOK_W = 56
+    parameter int TOK_W = 56,
+    parameter int BANKS = 4
 ) (
     input logic clk,
     input logic rst,
@@ -19,6 +20,10 @@ module dfc_cntmtr_checker #(
     input logic                      upd_ready,
     input logic                      upd_rsp_valid,
     input logic [`DFC_UPD_RSP_W-1:0] upd_rsp_data,
+
+    input logic [BANKS-1:0] bank_rsp_valid,
+    input logic [     63:0] bank_packets  [BANKS],
+    input logic [     63:0] bank_bytes    [BANKS],
 
     input logic             token_step,
     input logic [TOK_W-1:0] tc_new,
@@ -87,6 +92,22 @@ module dfc_cntmtr_checker #(
     $error("%m: response data not zero between responses");
   end
 
+  // A bank's response register loads only for a read, so its data holds
+  // between responses. The first cycle after reset is skipped, because a
+  // read in flight when reset rose may still load it.
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    bank_response_held :
+    assert property (!$past(
+        rst
+    ) && !bank_rsp_valid[b] |-> $stable(
+        {bank_bytes[b], bank_packets[b]}
+    ))
+    else begin
+      failures++;
+      $error("%m: bank %0d response data changed without a response", b);
+    end
+  end
+
   // Colors
   drop_only_red :
   assert property (out_meter_drop |-> out_color == `DFC_COLOR_RED)
@@ -112,7 +133,9 @@ module dfc_cntmtr_checker #(
 
 endmodule
 
-bind dfc_cntmtr dfc_cntmtr_checker u_cntmtr_checker (
+bind dfc_cntmtr dfc_cntmtr_checker #(
+    .BANKS(BANKS)
+) u_cntmtr_checker (
     .clk           (clk),
     .rst           (rst),
     .in_valid      (in_valid),
@@ -125,6 +148,9 @@ bind dfc_cntmtr dfc_cntmtr_checker u_cntmtr_checker (
     .upd_ready     (upd_ready),
     .upd_rsp_valid (upd_rsp_valid),
     .upd_rsp_data  (upd_rsp_data),
+    .bank_rsp_valid(bank_rsp_valid),
+    .bank_packets  (bank_packets),
+    .bank_bytes    (bank_bytes),
     .token_step    (u_meter.active[u_meter.TOKEN_STAGE]),
     .tc_new        (u_meter.tc_new_6),
     .tp_new        (u_meter.tp_new_6),
