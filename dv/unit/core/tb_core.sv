@@ -9,6 +9,7 @@ module tb_core;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int SETTLE_CYCLES = 40;
   localparam int QUEUE_DEPTH = 4;
+  localparam int HELD_COMMIT_CYCLES = 1000;
 
   // Build parameters as the interface specification lists them
   localparam int STAGES[INSTANCES] = '{4, 1};
@@ -29,6 +30,7 @@ module tb_core;
   localparam logic [11:0] REG_P0_STARTED = 12'h100;
   localparam logic [11:0] REG_P1_STARTED = 12'h120;
   localparam logic [11:0] REG_CMD_DONE = 12'h140;
+  localparam logic [11:0] REG_COMMITS = 12'h160;
   localparam logic [11:0] REG_UNLISTED = 12'h0FC;
 
   typedef logic [7:0] byte_t;
@@ -47,67 +49,69 @@ module tb_core;
   // Clock, resets and time
   logic            clk = 1'b0;
   logic            por;
-  logic            rst          [INSTANCES];
+  logic            rst              [INSTANCES];
   logic    [ 63:0] time_ns;
+  logic            time_held = 1'b0;
   int              cycle = 0;
 
   // Taps
-  logic            tap_valid    [INSTANCES] [PORTS];
-  logic    [511:0] tap_data     [INSTANCES] [PORTS];
-  logic    [ 63:0] tap_keep     [INSTANCES] [PORTS];
-  logic            tap_last     [INSTANCES] [PORTS];
-  logic            tap_user     [INSTANCES] [PORTS];
+  logic            tap_valid        [INSTANCES] [PORTS];
+  logic    [511:0] tap_data         [INSTANCES] [PORTS];
+  logic    [ 63:0] tap_keep         [INSTANCES] [PORTS];
+  logic            tap_last         [INSTANCES] [PORTS];
+  logic            tap_user         [INSTANCES] [PORTS];
 
   // Command ring and completions
-  logic            cmd_valid    [INSTANCES];
-  logic            cmd_ready    [INSTANCES];
-  logic    [255:0] cmd_data     [INSTANCES];
-  logic            cmd_last     [INSTANCES];
-  logic            cpl_valid    [INSTANCES];
-  logic            cpl_ready    [INSTANCES];
-  logic    [255:0] cpl_data     [INSTANCES];
+  logic            cmd_valid        [INSTANCES];
+  logic            cmd_ready        [INSTANCES];
+  logic    [255:0] cmd_data         [INSTANCES];
+  logic            cmd_last         [INSTANCES];
+  logic            cpl_valid        [INSTANCES];
+  logic            cpl_ready        [INSTANCES];
+  logic    [255:0] cpl_data         [INSTANCES];
 
   // Results and interrupts
-  logic            res_valid    [INSTANCES];
-  logic    [127:0] res_data     [INSTANCES];
-  logic            irq          [INSTANCES];
+  logic            res_valid        [INSTANCES];
+  logic    [127:0] res_data         [INSTANCES];
+  logic            irq              [INSTANCES];
 
   // Register port
-  logic            awvalid      [INSTANCES];
-  logic            awready      [INSTANCES];
-  logic    [ 11:0] awaddr       [INSTANCES];
-  logic            wvalid       [INSTANCES];
-  logic            wready       [INSTANCES];
-  logic    [ 31:0] wdata        [INSTANCES];
-  logic    [  3:0] wstrb        [INSTANCES];
-  logic            bvalid       [INSTANCES];
-  logic            bready       [INSTANCES];
-  logic    [  1:0] bresp        [INSTANCES];
-  logic            arvalid      [INSTANCES];
-  logic            arready      [INSTANCES];
-  logic    [ 11:0] araddr       [INSTANCES];
-  logic            rvalid       [INSTANCES];
-  logic            rready       [INSTANCES];
-  logic    [ 31:0] rdata        [INSTANCES];
-  logic    [  1:0] rresp        [INSTANCES];
+  logic            awvalid          [INSTANCES];
+  logic            awready          [INSTANCES];
+  logic    [ 11:0] awaddr           [INSTANCES];
+  logic            wvalid           [INSTANCES];
+  logic            wready           [INSTANCES];
+  logic    [ 31:0] wdata            [INSTANCES];
+  logic    [  3:0] wstrb            [INSTANCES];
+  logic            bvalid           [INSTANCES];
+  logic            bready           [INSTANCES];
+  logic    [  1:0] bresp            [INSTANCES];
+  logic            arvalid          [INSTANCES];
+  logic            arready          [INSTANCES];
+  logic    [ 11:0] araddr           [INSTANCES];
+  logic            rvalid           [INSTANCES];
+  logic            rready           [INSTANCES];
+  logic    [ 31:0] rdata            [INSTANCES];
+  logic    [  1:0] rresp            [INSTANCES];
 
   // Reference model state
-  int              slot         [INSTANCES];
-  logic    [ 15:0] seq_count    [INSTANCES] [PORTS];
-  logic            in_frame     [INSTANCES] [PORTS];
-  logic            capturing    [INSTANCES] [PORTS];
-  header_t         open_header  [INSTANCES] [PORTS];
-  logic            done_valid   [INSTANCES] [PORTS];
-  header_t         done_header  [INSTANCES] [PORTS];
-  header_t         waiting      [INSTANCES] [PORTS] [$];
-  result_t         expected     [INSTANCES] [    $];
-  logic    [ 11:0] default_queue[INSTANCES] [PORTS];
-  logic    [ 63:0] commit_at    [INSTANCES];
-  int              started      [INSTANCES] [PORTS];
-  int              accepted     [INSTANCES] [PORTS];
-  int              refused      [INSTANCES] [PORTS];
-  int              frame_errors [INSTANCES] [PORTS];
-  int              results_seen [INSTANCES];
+  int              slot             [INSTANCES];
+  logic    [ 15:0] seq_count        [INSTANCES] [PORTS];
+  logic            in_frame         [INSTANCES] [PORTS];
+  logic            capturing        [INSTANCES] [PORTS];
+  header_t         open_header      [INSTANCES] [PORTS];
+  logic            done_valid       [INSTANCES] [PORTS];
+  header_t         done_header      [INSTANCES] [PORTS];
+  header_t         waiting          [INSTANCES] [PORTS] [$];
+  result_t         expected         [INSTANCES] [    $];
+  logic    [ 11:0] default_queue    [INSTANCES] [PORTS];
+  logic    [ 63:0] commit_at        [INSTANCES];
+  logic            base_epoch       [INSTANCES];
+  int              started          [INSTANCES] [PORTS];
+  int              accepted         [INSTANCES] [PORTS];
+  int              refused          [INSTANCES] [PORTS];
+  int              frame_errors     [INSTANCES] [PORTS];
+  int              results_seen     [INSTANCES];
   int              failures = 0;
 
   // DUT
@@ -208,7 +212,7 @@ module tb_core;
 
   // Nanosecond time bus, stable from one rising edge to the next
   always @(posedge clk) begin
-    time_ns <= time_ns + 64'd3;
+    if (!time_held) time_ns <= time_ns + 64'd3;
   end
 
   // Expected result record of a frame that matches no rule
@@ -217,7 +221,7 @@ module tb_core;
     record = '0;
     record[79:64] = header.seq;
     record[111] = port[0];
-    record[120] = (header.ts >= commit_at[inst]);
+    record[120] = base_epoch[inst] ^ (header.ts >= commit_at[inst]);
     if (header.frame_err) begin
       record[93:92] = 2'd1;
       record[112]   = 1'b1;
@@ -249,7 +253,8 @@ module tb_core;
         refused[inst][port] = 0;
         frame_errors[inst][port] = 0;
       end
-      commit_at[inst] = '1;
+      commit_at[inst]  = '1;
+      base_epoch[inst] = 1'b0;
       expected[inst].delete();
       return;
     end
@@ -626,6 +631,83 @@ module tb_core;
     join
   endtask
 
+  // Commit whose time bus stops at exactly T, with no frame waiting. A held
+  // or stepped clock can stay at T, and the switch must not need it to pass.
+  task automatic held_time_commit();
+    logic [63:0] switch_time;
+    logic [31:0] commits_before[INSTANCES];
+    logic [31:0] commits_after;
+    logic [63:0] done_time[INSTANCES];
+    bit done[INSTANCES];
+    int held_cycles;
+
+    for (int inst = 0; inst < INSTANCES; inst++) begin
+      reg_read(inst, REG_COMMITS, commits_before[inst]);
+      done[inst] = 1'b0;
+    end
+
+    // Start from the epoch the last commit left active
+    switch_time = time_ns + 64'd600;
+    for (int inst = 0; inst < INSTANCES; inst++) begin
+      base_epoch[inst] = base_epoch[inst] ^ (commit_at[inst] != '1);
+      commit_at[inst]  = switch_time;
+    end
+
+    fork
+      begin
+        commit_command(0, 16'h0C11, switch_time);
+        done_time[0] = time_ns;
+        done[0] = 1'b1;
+      end
+      begin
+        commit_command(1, 16'h0C12, switch_time);
+        done_time[1] = time_ns;
+        done[1] = 1'b1;
+      end
+      begin
+        // Stop the time bus once it shows T
+        wait_time(switch_time);
+        @(negedge clk);
+        time_held = 1'b1;
+        $display("time bus held at %0d", time_ns);
+        held_cycles = 0;
+        while (!(done[0] && done[1])) begin
+          @(negedge clk);
+          held_cycles++;
+          if (held_cycles > HELD_COMMIT_CYCLES) begin
+            $error("commit not completed %0d cycles after the time bus stopped at T", held_cycles);
+            $display("TEST FAILED");
+            $finish;
+          end
+        end
+        $display("commits completed %0d cycles after the time bus stopped", held_cycles);
+        time_held = 1'b0;
+      end
+    join
+
+    // Check neither switch came before T
+    for (int inst = 0; inst < INSTANCES; inst++) begin
+      if (done_time[inst] != switch_time) begin
+        failures++;
+        $error("%s: COMMIT completed at time %0d, the time bus stopped at %0d", NAME[inst],
+               done_time[inst], switch_time);
+      end
+      reg_read(inst, REG_COMMITS, commits_after);
+      if (commits_after !== commits_before[inst] + 1) begin
+        failures++;
+        $error("%s: COMMITS went from %0d to %0d", NAME[inst], commits_before[inst], commits_after);
+      end
+    end
+
+    // Frames after the switch take the new epoch
+    fork
+      send_frame(0, 0, 64, 1'b0);
+      send_frame(0, 1, 100, 1'b0);
+      send_frame(1, 0, 64, 1'b0);
+      send_frame(1, 1, 100, 1'b0);
+    join
+  endtask
+
   // Receive reset in mid-traffic while the transmit instance runs
   task automatic reset_phase();
     logic [31:0] id;
@@ -736,6 +818,7 @@ module tb_core;
       end
       results_seen[inst] = 0;
       commit_at[inst] = '1;
+      base_epoch[inst] = 1'b0;
     end
 
     $display("reset");
@@ -843,13 +926,18 @@ module tb_core;
     $display("timed commit");
     commit_phase();
     drain();
-    expect_reg(0, 12'h160, 32'd1, "COMMITS");
-    expect_reg(1, 12'h160, 32'd1, "COMMITS");
+    expect_reg(0, REG_COMMITS, 32'd1, "COMMITS");
+    expect_reg(1, REG_COMMITS, 32'd1, "COMMITS");
     expect_reg(0, REG_CMD_DONE, 32'd2, "CMD_DONE");
 
     // Reset of one instance in mid-traffic
     $display("receive reset in mid-traffic");
     reset_phase();
+    drain();
+
+    // Commit with the time bus held at T
+    $display("commit with the time bus held at T");
+    held_time_commit();
     drain();
 
     // Statistics
