@@ -1772,6 +1772,7 @@ bool run_test(Bench& bench, const std::string& name) {
   else if (name == "reset_tx") test_reset(bench, kTransmit);
   else if (name == "exact_stash") test_exact_stash(bench);
   else if (name == "exact_fill") { void test_exact_fill(Bench&); test_exact_fill(bench); }
+  else if (name == "exact_displace") { void test_exact_displace(Bench&); test_exact_displace(bench); }
   else if (name == "jumps") test_jumps(bench);
   else if (name == "seg_replace") test_seg_replace(bench);
   else if (name == "burst_behind_commit") test_burst_behind_commit(bench);

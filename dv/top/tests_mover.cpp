@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "crc.h"
 #include "dfc_defs.h"
 #include "dfc_regs.h"
 #include "mover.h"
@@ -18,14 +19,15 @@ const int kGroup = 2;
 const int kStage = 0;
 const int kMissMark = 0xDEF;
 const int kBatch = 64;
-const int kSearchReads = 64;
 
-Action flow_action(int index) {
+Action queue_action(int queue) {
   Action a;
   a.fate = DFC_FATE_QUEUE;
-  a.queue = 1 + index % 4000;
+  a.queue = queue;
   return a;
 }
+
+Action flow_action(int index) { return queue_action(1 + index % 4000); }
 
 // Outer IPv4 five-tuple, as the exact template reads it
 std::vector<ExField> five_tuple() {
@@ -78,28 +80,27 @@ PacketSpec flow_packet(const Flow& f) {
 
 class FillRun {
  public:
-  FillRun(Bench& bench, Instance& in)
-      : bench_(bench), in_(in), table_(in.ex_buckets, MoverTable::kBreadth, kSearchReads) {}
+  FillRun(Bench& bench, Instance& in) : bench_(bench), in_(in) {}
 
   void run();
 
  private:
   Bench& bench_;
   Instance& in_;
-  MoverTable table_;
   std::vector<Flow> flows_;
   std::set<uint32_t> sources_;
-  int stash_high_ = 0;
+  std::map<uint32_t, size_t> by_source_;
   int mover_inserts_ = 0;
   int moves_ = 0;
   int moving_checks_ = 0;
 
   Flow draw_flow();
-  MoverOutcome insert(const Flow& f, int index);
+  MoverOutcome insert(const Flow& f);
+  size_t flow_of(int64_t id) const;
   void commit();
   void background(int frames);
   void check_stash();
-  void moving_flow(const Flow& f, int index);
+  void moving_flow(const Flow& f, size_t index, const MoverOutcome& planned);
 };
 
 Flow FillRun::draw_flow() {
@@ -116,47 +117,36 @@ Flow FillRun::draw_flow() {
   return f;
 }
 
-// Queue one insert. The command model has no mover, so the completion is predicted here by
-// the mover model, and the command is counted for the statistics by hand.
-MoverOutcome FillRun::insert(const Flow& f, int index) {
-  Driver& d = *in_.driver;
-  const int shadow = 1 - in_.core.active_epoch();
-  const MoverOutcome out =
-      table_.insert(index, f.bucket[0], f.bucket[1], static_cast<uint8_t>(1u << shadow));
-  if (out.refused) return out;
-  CoreModel* model = d.model;
-  d.model = nullptr;
-  d.add_flow(kStage, kGroup, flow_bytes(f), flow_action(index));
-  d.model = model;
-  Command& c = d.out.back();
-  c.expected.opcode = DEF_OP_EX_INSERT;
-  c.expected.status = DEF_ST_OK;
-  c.expected.tag = c.tag;
-  c.expected.info = out.info();
-  ++in_.core.cmd_done;
+// Queue one insert and keep the flow. A refusal comes back as a refused outcome.
+MoverOutcome FillRun::insert(const Flow& f) {
+  const size_t index = flows_.size();
+  in_.driver->add_flow(kStage, kGroup, flow_bytes(f), flow_action(static_cast<int>(index)));
+  if (in_.driver->out.back().expected.status != DEF_ST_OK) {
+    MoverOutcome refused;
+    refused.refused = true;
+    return refused;
+  }
+  flows_.push_back(f);
+  by_source_[f.src] = index;
+  const MoverOutcome& out = in_.core.last_insert();
   if (out.walks) ++mover_inserts_;
   moves_ += static_cast<int>(out.moves.size());
-  stash_high_ = std::max(stash_high_, table_.stash_used());
   return out;
+}
+
+// Flow index of a mover id, from the source address in key bytes 1 to 4
+size_t FillRun::flow_of(int64_t id) const {
+  const Bits& key = in_.core.exact_key(kStage, id);
+  const uint32_t src = static_cast<uint32_t>(key.byte(1)) << 24 | key.byte(2) << 16 |
+                       key.byte(3) << 8 | key.byte(4);
+  return by_source_.at(src);
 }
 
 void FillRun::commit() {
   in_.driver->commit(bench_.time_ns() + 3000);
   in_.flush_driver();
   bench_.wait_until([&] { return in_.ring.idle(); }, 100000, "the commit");
-  table_.view_copy(in_.core.active_epoch());
   for (Flow& f : flows_) f.committed = true;
-
-  // Stash entries sit on full buckets, and a fill frees no way, so none can move back
-  for (int i = 0; i < MoverTable::kStash; ++i) {
-    const MoverEntry& e = table_.stash(i);
-    if (!e.vis) continue;
-    const Flow& f = flows_[static_cast<size_t>(e.id)];
-    for (int t = 0; t < 2; ++t)
-      for (int w = 0; w < MoverTable::kWays; ++w)
-        if (!table_.way(t, f.bucket[t], w).vis)
-          bench_.error("a stash entry could move back, which the fill does not model");
-  }
 }
 
 // Frames of committed flows and of no flow, on both ports
@@ -182,15 +172,15 @@ void FillRun::check_stash() {
   const uint32_t used = bench_.read(in_.which, DFC_REG_STASH_USED);
   if (used > static_cast<uint32_t>(MoverTable::kStash))
     bench_.error(std::string(in_.name) + ": STASH_USED " + std::to_string(used) + " over 16");
-  bench_.check_reg(in_.which, DFC_REG_STASH_USED, static_cast<uint32_t>(table_.stash_used()),
+  bench_.check_reg(in_.which, DFC_REG_STASH_USED, static_cast<uint32_t>(in_.core.stash_used()),
                    "STASH_USED");
 }
 
 // Insert a key whose path moves a committed flow, with that flow in every slot of port 0
-void FillRun::moving_flow(const Flow& f, int index) {
+void FillRun::moving_flow(const Flow& f, size_t index, const MoverOutcome& planned) {
   bench_.drain();
-  const Flow& moving = flows_[static_cast<size_t>(index)];
-  const int want_queue = flow_action(index).queue;
+  const Flow& moving = flows_[index];
+  const int want_queue = flow_action(static_cast<int>(index)).queue;
   std::set<int> ids;
   std::vector<uint64_t> accepted;
   int wrong = 0;
@@ -213,8 +203,7 @@ void FillRun::moving_flow(const Flow& f, int index) {
   }
   bench_.run(200);
   const uint64_t sent = bench_.cycle;
-  const MoverOutcome out = insert(f, static_cast<int>(flows_.size()));
-  flows_.push_back(f);
+  const MoverOutcome out = insert(f);
   in_.flush_driver();
   bench_.wait_until([&] { return in_.ring.idle(); }, 20000, "the insert that moves a flow");
   const uint64_t completed = bench_.cycle;
@@ -224,9 +213,15 @@ void FillRun::moving_flow(const Flow& f, int index) {
   in_.check_start_latency = true;
   in_.on_result = nullptr;
 
+  // Compare the path with the probe
+  bool same = !out.refused && out.moves.size() == planned.moves.size();
+  for (size_t i = 0; same && i < out.moves.size(); ++i)
+    same = out.moves[i].id == planned.moves[i].id;
+  if (!same) bench_.error(std::string(in_.name) + ": the insert took another path than its probe");
+
   uint64_t gap = 0;
   for (size_t i = 1; i < accepted.size(); ++i) gap = std::max(gap, accepted[i] - accepted[i - 1]);
-  std::printf("%s: flow %d moved by %zu moves while looked up %zu times, longest gap %llu cycles, "
+  std::printf("%s: flow %zu moved by %zu moves while looked up %zu times, longest gap %llu cycles, "
               "insert from cycle %llu to %llu\n",
               in_.name, index, out.moves.size(), accepted.size(),
               static_cast<unsigned long long>(gap), static_cast<unsigned long long>(sent),
@@ -266,14 +261,13 @@ void FillRun::run() {
     if (next_check < 3 && fill >= check_fills[next_check]) {
       for (int tries = 0; tries < 200; ++tries) {
         const Flow f = draw_flow();
-        MoverTable probe = table_;
-        const MoverOutcome out = probe.insert(static_cast<int64_t>(fill), f.bucket[0],
-                                              f.bucket[1], 1);
-        int committed_move = -1;
+        const Bits key = d.flow_key(kStage, kGroup, flow_bytes(f));
+        const MoverOutcome out = in_.core.probe_insert(kStage, key);
+        int64_t committed_move = -1;
         for (const MoverMove& m : out.moves)
-          if (flows_[static_cast<size_t>(m.id)].committed) committed_move = static_cast<int>(m.id);
+          if (flows_[flow_of(m.id)].committed) committed_move = static_cast<int64_t>(flow_of(m.id));
         if (committed_move >= 0) {
-          moving_flow(f, committed_move);
+          moving_flow(f, static_cast<size_t>(committed_move), out);
           break;
         }
         sources_.erase(f.src);
@@ -284,13 +278,11 @@ void FillRun::run() {
 
     for (int n = 0; n < kBatch && static_cast<int>(flows_.size()) < target; ++n) {
       const Flow f = draw_flow();
-      const MoverOutcome out = insert(f, static_cast<int>(flows_.size()));
-      if (out.refused) {
-        bench_.error(std::string(in_.name) + ": the mover model refuses insert " +
+      if (insert(f).refused) {
+        bench_.error(std::string(in_.name) + ": the model refuses insert " +
                      std::to_string(flows_.size()));
         return;
       }
-      flows_.push_back(f);
     }
     in_.flush_driver();
     background(24);
@@ -299,7 +291,7 @@ void FillRun::run() {
       commit();
       check_stash();
       std::printf("%s: %zu flows stored, %d through the mover, %d moves, stash %d, cycle %llu\n",
-                  in_.name, flows_.size(), mover_inserts_, moves_, table_.stash_used(),
+                  in_.name, flows_.size(), mover_inserts_, moves_, in_.core.stash_used(),
                   static_cast<unsigned long long>(bench_.cycle));
     }
   }
@@ -311,23 +303,73 @@ void FillRun::run() {
   std::printf("%s: %zu of %d places filled (%.2f%%), %d inserts through the mover, %d moves, "
               "stash %d, stash high %d, %d moving-flow checks\n",
               in_.name, flows_.size(), places, 100.0 * flows_.size() / places, mover_inserts_,
-              moves_, table_.stash_used(), stash_high_, moving_checks_);
+              moves_, in_.core.stash_used(), in_.core.stash_high, moving_checks_);
   check_stash();
-  bench_.check_reg(in_.which, DFC_REG_STASH_HIGH, static_cast<uint32_t>(stash_high_),
-                   "STASH_HIGH");
-  bench_.check_reg(in_.which, DFC_REG_EX_REFUSED, 0, "EX_REFUSED");
-  bench_.check_reg(in_.which, DFC_REG_CMD_DONE, in_.core.cmd_done, "CMD_DONE");
-  bench_.check_reg(in_.which, DFC_REG_IRQ_STATUS, in_.irq_model, "IRQ_STATUS");
-  for (int p = 0; p < 2; ++p) {
-    const uint16_t base = DFC_REG_PORT_STATS(p);
-    bench_.check_reg(in_.which, base + DFC_STAT_ACCEPTED, in_.ingress.accepted_count[p],
-                     p ? "P1_ACCEPTED" : "P0_ACCEPTED");
-    bench_.check_reg(in_.which, base + DFC_STAT_OVERFLOW, in_.ingress.overflow[p],
-                     p ? "P1_OVERFLOW" : "P0_OVERFLOW");
-  }
+  bench_.check_stats(in_.which);
   if (moving_checks_ < 3) bench_.error(std::string(in_.name) + ": fewer than three flows moved under traffic");
   bench_.report("exact fill, percent of places", 100.0 * flows_.size() / places, "%");
-  bench_.report("exact fill, stash high-water", stash_high_, "entries");
+  bench_.report("exact fill, stash high-water", in_.core.stash_high, "entries");
+}
+
+// Keys of one instance for a one-move displacement: eight that share both buckets and one
+// that shares only the table-0 bucket
+struct DisplaceKeys {
+  std::vector<Flow> pair;
+  Flow single;
+};
+
+Flow displace_flow(Instance& in, uint32_t src) {
+  Flow f;
+  f.src = src;
+  f.dst = 0x0A010203;
+  f.sport = 80;
+  f.dport = 8080;
+  const Bits key = in.driver->flow_key(kStage, kGroup, flow_bytes(f));
+  f.bucket[0] = in.core.bucket(0, key);
+  f.bucket[1] = in.core.bucket(1, key);
+  return f;
+}
+
+// Only the source address changes, and its bytes and key byte 0 are the last five that the CRC
+// reads, so the register state over key bytes 39 to 5 is computed once
+DisplaceKeys find_displace_keys(Instance& in, uint32_t base) {
+  DisplaceKeys keys;
+  const Bits first = in.driver->flow_key(kStage, kGroup, flow_bytes(displace_flow(in, base)));
+  uint8_t head[35];
+  for (int j = 0; j < 35; ++j) head[j] = first.byte(39 - j);
+  const uint32_t state0 = crc32_ieee_update(0xFFFFFFFFu, head, 35);
+  const uint32_t state1 = crc32_castagnoli_update(0xFFFFFFFFu, head, 35);
+  const uint32_t mask = static_cast<uint32_t>(in.ex_buckets - 1);
+  const Flow anchor = displace_flow(in, base);
+  keys.pair.push_back(anchor);
+  keys.single.src = 0;
+  for (uint32_t src = base + 1; keys.pair.size() < 8 || keys.single.src == 0; ++src) {
+    const uint8_t tail[5] = {static_cast<uint8_t>(src), static_cast<uint8_t>(src >> 8),
+                             static_cast<uint8_t>(src >> 16), static_cast<uint8_t>(src >> 24),
+                             first.byte(0)};
+    const int b0 = static_cast<int>((crc32_ieee_update(state0, tail, 5) ^ 0xFFFFFFFFu) & mask);
+    if (b0 != anchor.bucket[0]) continue;
+    const uint32_t crc1 = crc32_castagnoli_update(state1, tail, 5) ^ 0xFFFFFFFFu;
+    const int b1 = static_cast<int>(crc1 & mask);
+    const bool both = b1 == anchor.bucket[1];
+    if ((both && keys.pair.size() >= 8) || (!both && keys.single.src != 0)) continue;
+
+    // Confirm with the model's own hash
+    const Flow f = displace_flow(in, src);
+    if (f.bucket[0] != b0 || f.bucket[1] != b1) {
+      in.bench.error("fast key search disagrees with the model hash");
+      break;
+    }
+    if (both)
+      keys.pair.push_back(f);
+    else
+      keys.single = f;
+  }
+  return keys;
+}
+
+uint32_t place_info(int table, int way, int bucket) {
+  return static_cast<uint32_t>(table | way << 2 | bucket << 4);
 }
 
 }  // namespace
@@ -343,4 +385,172 @@ void test_exact_fill(Bench& bench) {
   FillRun run(bench, in);
   run.run();
   std::printf("%s: %llu results checked\n", in.name, static_cast<unsigned long long>(in.results));
+}
+
+void test_exact_displace(Bench& bench) {
+  bench.power_up();
+  bench.watchdog = bench.cycle + 300000;
+  const int moved_queue = 3000;
+  const int new_queue = 3001;
+  DisplaceKeys keys[2];
+  auto rings_idle = [&]() { return bench.inst[0]->ring.idle() && bench.inst[1]->ring.idle(); };
+  auto flush_and_wait = [&](const char* what) {
+    for (int w = 0; w < 2; ++w) bench.inst[w]->flush_driver();
+    bench.wait_until(rings_idle, 40000, what);
+  };
+
+  // The model's completion is held to the planned one before the block's is checked against it
+  auto expect_info = [&](Instance& in, const char* what, uint32_t info) {
+    const Completion& want = in.driver->out.back().expected;
+    std::printf("%s: %s expects %s\n", in.name, what, want.str().c_str());
+    if (want.status == DEF_ST_OK && want.info == info) return;
+    char planned[24];
+    std::snprintf(planned, sizeof planned, "info 0x%x", info);
+    bench.error(std::string(in.name) + ": the model predicts another outcome for " + what +
+                " than status 0 " + planned);
+  };
+
+  // Group with an exact five-tuple and a marking default
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
+    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, kGroup, 40 + p);
+    d.define_group(kStage, kGroup, {}, five_tuple(), true);
+    Action miss;
+    miss.mark_v = true;
+    miss.mark = kMissMark;
+    d.set_default(kStage, kGroup, miss);
+    d.flush();
+    d.commit(0);
+    keys[w] = find_displace_keys(in, 0x0A100000u + static_cast<uint32_t>(w) * 0x00100000u);
+    const DisplaceKeys& k = keys[w];
+    std::printf("%s: eight keys on table-0 bucket %d and table-1 bucket %d, one more on the "
+                "table-0 bucket with table-1 bucket %d\n",
+                in.name, k.pair[0].bucket[0], k.pair[0].bucket[1], k.single.bucket[1]);
+  }
+  flush_and_wait("the group");
+
+  // Fill both buckets of the last pair key, with the single key in table-0 way 3
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
+    const DisplaceKeys& k = keys[w];
+    const int b0 = k.pair[0].bucket[0];
+    const int b1 = k.pair[0].bucket[1];
+    for (int i = 0; i < 3; ++i) {
+      d.add_flow(kStage, kGroup, flow_bytes(k.pair[i]), flow_action(i));
+      expect_info(in, "a pair key insert", place_info(0, i, b0));
+    }
+    d.add_flow(kStage, kGroup, flow_bytes(k.single), queue_action(moved_queue));
+    expect_info(in, "the single key insert", place_info(0, 3, b0));
+    for (int i = 3; i < 7; ++i) {
+      d.add_flow(kStage, kGroup, flow_bytes(k.pair[i]), flow_action(i));
+      expect_info(in, "a pair key insert", place_info(1, i - 3, b1));
+    }
+    d.commit(0);
+  }
+  flush_and_wait("the inserts that fill both buckets");
+
+  // Count lookups of the single key and of the last pair key, by frame
+  std::map<int, int> looked_up;  // frame id to 0 (single key) or 1 (new key)
+  int hits[2][2] = {};
+  int misses[2][2] = {};
+  for (int w = 0; w < 2; ++w)
+    bench.inst[w]->on_result = [&, w](const Expected& e, const Result& got) {
+      const auto it = looked_up.find(e.frame_id);
+      if (it == looked_up.end()) return;
+      const int want = it->second == 0 ? moved_queue : new_queue;
+      if (got.fate == DFC_RFATE_QUEUE && got.queue == want)
+        ++hits[w][it->second];
+      else
+        ++misses[w][it->second];
+    };
+  auto send_keys = [&](int rounds) {
+    for (int w = 0; w < 2; ++w)
+      for (int n = 0; n < rounds; ++n) {
+        const DisplaceKeys& k = keys[w];
+        for (size_t i = 0; i < k.pair.size(); ++i) {
+          const Frame f = bench.make_frame(flow_packet(k.pair[i]));
+          if (i == 7) looked_up[f.id] = 1;
+          bench.inst[w]->send(f, n % 2);
+        }
+        const Frame f = bench.make_frame(flow_packet(k.single));
+        looked_up[f.id] = 0;
+        bench.inst[w]->send(f, 1 - n % 2);
+      }
+  };
+  auto check_lookups = [&](const char* when, bool new_stored, bool single_stored) {
+    for (int w = 0; w < 2; ++w) {
+      const char* name = bench.inst[w]->name;
+      std::printf("%s: %s, single key %d hits %d misses, new key %d hits %d misses\n", name, when,
+                  hits[w][0], misses[w][0], hits[w][1], misses[w][1]);
+      if (single_stored ? (hits[w][0] == 0 || misses[w][0]) : (misses[w][0] == 0 || hits[w][0]))
+        bench.error(std::string(name) + ": lookups of the moved key " + when);
+      if (new_stored ? (hits[w][1] == 0 || misses[w][1]) : (misses[w][1] == 0 || hits[w][1]))
+        bench.error(std::string(name) + ": lookups of the new key " + when);
+      for (int i = 0; i < 2; ++i) hits[w][i] = misses[w][i] = 0;
+    }
+  };
+  std::printf("lookups with both buckets full\n");
+  send_keys(4);
+  bench.drain();
+  check_lookups("before the move", false, true);
+
+  // Insert the last pair key, which moves the single key to its table-1 bucket, under traffic
+  std::printf("insert with one move, the moved key looked up throughout\n");
+  send_keys(8);
+  bench.run(100);
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    const DisplaceKeys& k = keys[w];
+    const int b0 = k.pair[0].bucket[0];
+    in.driver->add_flow(kStage, kGroup, flow_bytes(k.pair[7]), queue_action(new_queue));
+    expect_info(in, "the insert with one move", place_info(0, 3, b0));
+    const MoverOutcome& out = in.core.last_insert();
+    const bool one_move = out.moves.size() == 1 && out.moves[0].from.table == 0 &&
+                          out.moves[0].from.bucket == b0 && out.moves[0].from.way == 3 &&
+                          out.moves[0].to.table == 1 &&
+                          out.moves[0].to.bucket == k.single.bucket[1] && out.moves[0].to.way == 0;
+    if (!one_move) bench.error(std::string(in.name) + ": the model does not move the single key");
+  }
+  for (int w = 0; w < 2; ++w) bench.inst[w]->flush_driver();
+  send_keys(8);
+  bench.wait_until(rings_idle, 40000, "the insert with one move");
+  bench.drain();
+  check_lookups("around the move, before its commit", false, true);
+
+  // Commit, then both keys hit
+  for (int w = 0; w < 2; ++w) bench.inst[w]->driver->commit(0);
+  flush_and_wait("the commit of the moved key");
+  send_keys(4);
+  bench.drain();
+  check_lookups("after the commit", true, true);
+
+  // A delete reports the moved key's new place, and a retry returns it there after a commit
+  std::printf("delete the moved key, commit, and insert it again\n");
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    const DisplaceKeys& k = keys[w];
+    in.driver->delete_flow(kStage, kGroup, flow_bytes(k.single));
+    expect_info(in, "the delete of the moved key", place_info(1, 0, k.single.bucket[1]));
+    in.driver->commit(0);
+  }
+  flush_and_wait("the delete and its commit");
+  send_keys(4);
+  bench.drain();
+  check_lookups("after the delete", true, false);
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    const DisplaceKeys& k = keys[w];
+    in.driver->add_flow(kStage, kGroup, flow_bytes(k.single), queue_action(moved_queue));
+    expect_info(in, "the insert again", place_info(1, 0, k.single.bucket[1]));
+    in.driver->commit(0);
+  }
+  flush_and_wait("the insert again and its commit");
+  send_keys(4);
+  bench.drain();
+  check_lookups("after the insert again", true, true);
+
+  for (int w = 0; w < 2; ++w) bench.inst[w]->on_result = nullptr;
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
 }
