@@ -3,6 +3,8 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+# Wall-clock limit of one test in seconds; the 95% exact fill runs about 13 minutes alone
+TEST_TIMEOUT ?= 2400
 
 TOP ?= dfc_top
 TOP_F ?= rtl/$(TOP).f
@@ -35,7 +37,8 @@ test:
 	@if [ -n "$(TOP_HARNESS)" ]; then \
 	  $(MAKE) --no-print-directory top-harness || rm -f $(TOP_HARNESS); \
 	fi
-	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/tests --jobs $(JOBS) --harness "$(TOP_HARNESS)"
+	$(PYTHON) dv/scripts/run_tests.py --build $(BUILD)/tests --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --harness "$(TOP_HARNESS)"
 
 top-harness: $(TOP_HARNESS)
 

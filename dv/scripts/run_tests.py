@@ -93,13 +93,14 @@ def matches(test, name):
 
 
 def collect(root, only=None, harness=""):
+    # Start the top-level tests first, because the longest runs are among them
     tests = []
+    for name, seed in discover_top_tests(root):
+        tests.append(Test("top", name, seed))
     units = discover_units(root)
     for name, folder in units.items():
         for seed in read_seeds(folder / "seeds"):
             tests.append(Test("unit", name, seed, folder))
-    for name, seed in discover_top_tests(root):
-        tests.append(Test("top", name, seed))
     if only:
         tests = [t for t in tests if any(matches(t, n) for n in only)]
     return tests
