@@ -161,7 +161,9 @@ def random_start_parts(root, file_list):
     words = []
     for line in (root / file_list).read_text().splitlines():
         path = line.split("//")[0].strip()
-        if path.endswith(".v") and (path.startswith("rtl/") or path.startswith("dv/models/")):
+        if path.startswith("-f "):
+            words += random_start_parts(root, Path(path[3:].strip()))
+        elif path.endswith(".v") and (path.startswith("rtl/") or path.startswith("dv/models/")):
             module = Path(path).stem
             words += [word.format(module=module) for word in shlex.split(template)]
     return words
