@@ -64,7 +64,7 @@ top-run: $(TOP_HARNESS)
 
 # Measured figures of the throughput tests
 top-figures: $(TOP_HARNESS)
-	@for t in line_rate burst_rate; do \
+	@for t in line_rate burst_rate exact_fill; do \
 	  $(TOP_HARNESS) +test=$$t +seed=1 | grep -E '^(RESULT|TEST)'; \
 	done
 
