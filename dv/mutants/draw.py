@@ -2,6 +2,7 @@
 """Mutant draw."""
 
 import argparse
+import fnmatch
 import random
 import re
 import subprocess
@@ -68,11 +69,21 @@ OPERATORS = [
 ]
 
 
-def candidates():
+def group_of(relative, groups):
+    """Index of the first group whose patterns match the file, or None."""
+    for index, patterns in enumerate(groups):
+        if any(fnmatch.fnmatch(str(relative), pattern) for pattern in patterns):
+            return index
+    return None
+
+
+def candidates(groups):
     """Every RTL line that can carry a fault, split into control and datapath."""
     control, datapath = [], []
     for path in sorted((ROOT / "rtl").rglob("*.v")):
         relative = path.relative_to(ROOT)
+        if groups and group_of(relative, groups) is None:
+            continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = plain(text)
             if not code.strip() or code.strip().startswith("//") or SKIP_LINE.match(code):
@@ -149,24 +160,34 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--top-test", required=True, help="test for files without a unit test")
+    parser.add_argument("--group", action="append", default=[],
+                        help="comma-separated file patterns drawn from together; with groups, "
+                        "only their files are drawn and each group gets an even share")
     args = parser.parse_args()
+    groups = [[p.strip() for p in g.split(",") if p.strip()] for g in args.group]
 
     table = TABLE.read_text() if TABLE.is_file() else HEADER
     taken = {tuple(l.split("\t")[1:3]) for l in table.splitlines()[1:] if l}
     lists = unit_lists()
     rng = random.Random(args.seed)
-    control, datapath = candidates()
+    control, datapath = candidates(groups)
     print(f"draw: {len(control)} control and {len(datapath)} datapath lines")
 
     # Take half from each class, in the order shuf gives
     rows = []
     identifier = next_id(table)
     for entries, wanted in ((control, args.count // 2), (datapath, args.count - args.count // 2)):
+        # Cap each group's share of this class so that the rows spread over the groups
+        cap = -(-wanted // len(groups)) if groups else wanted
+        drawn = {}
         for entry in shuffled(entries, rng.randrange(1 << 30)):
             if wanted == 0:
                 break
             relative, number = entry.rsplit(":", 1)
             if (relative, number) in taken:
+                continue
+            group = group_of(relative, groups) if groups else None
+            if drawn.get(group, 0) >= cap:
                 continue
             code = plain((ROOT / relative).read_text().splitlines()[int(number) - 1])
             choice = pick_operator(code, rng)
@@ -177,6 +198,7 @@ def main():
             rows.append(f"M{identifier:03d}\t{relative}\t{number}\t{name}\t{old}\t{new}\t{test}\t")
             identifier += 1
             wanted -= 1
+            drawn[group] = drawn.get(group, 0) + 1
 
     with open(TABLE, "w") as handle:
         handle.write(table if table.endswith("\n") else table + "\n")
