@@ -96,13 +96,18 @@ Every frame started outside reset takes the port's 16-bit sequence number,
 which then increments, whether or not its header is accepted. The first frame
 after reset has sequence number 0, so the datapath can see gaps.
 
-The length of a frame is the captured byte count when the frame ends inside
-the 128-byte window. Otherwise it is the outer IPv4 total length, or the outer
-IPv6 payload length plus 40, plus the L2 header length (14 bytes plus 4 per
-VLAN tag), saturated at 16,383. The IP length field is used when the
-EtherType and the version nibble agree and the field lies in the window. A
-longer frame without such a header is given 128 bytes and the result flag
-``len_est``.
+The true length of a frame is the number of bytes whose ``tkeep`` bit is set,
+over every beat up to and including its ``tlast``, saturated at 16,383. The
+block counts it for every frame, however long. The counters and meters use it
+as described in `Counters and meters`_.
+
+The estimated length of a frame is the captured byte count when the frame
+ends inside the 128-byte window, and then equals the true length. Otherwise it
+is the outer IPv4 total length, or the outer IPv6 payload length plus 40, plus
+the L2 header length (14 bytes plus 4 per VLAN tag), saturated at 16,383. The
+IP length field is used when the EtherType and the version nibble agree and
+the field lies in the window. A longer frame without such a header is given
+128 bytes and the result flag ``len_est``.
 
 A frame whose error flag is set gets a result with fate drop and the flag
 ``frame_err``. It is looked up in no stage and updates no counter or meter.
@@ -503,16 +508,38 @@ bytes). A header updates the counters named by the merged action, one per
 bank. In the receive instance stage *s* can name only bank *s*. Counters wrap
 at 2^64 and read 0 after reset.
 
-The byte count and the meter charge use the frame's true length. When the
-length was known in the window, the update is made with the result. When it
-was not, the update is held until the frame's ``tlast`` (at most one open
-frame per port) and made then with the counted length. The meter colors the
-packet with the estimated length at lookup, and the difference between the
-true and the estimated length is charged to the buckets it took from when the
-frame ends. A charge larger than the tokens left empties the bucket, and a
-negative difference returns tokens up to the burst size. The held update is
-made within L cycles of the frame's ``tlast``, so a counter read or a header
-on the same meter in that window may see it or not.
+Each such counter counts one packet and the frame's true length in bytes,
+and the meter named by the merged action colors the packet. A frame that ends inside the window is counted and metered with the header, in
+acceptance order. For a longer frame, let *T* be the cycle in which its
+``tlast`` beat is taken and *r* the cycle in which its header's result appears
+on ``m_res``:
+
+* If *T* <= *r* - 11, the header is counted and metered with the true length,
+  exactly as a frame that ends inside the window.
+* Otherwise the meter colors the packet with the estimated length, and the
+  result carries that color. The counter update (the packet and the true
+  length, in every counter the merged action names) is held until the frame
+  ends. The difference *d* = true length - estimated length is then charged
+  to the buckets the packet took from: both buckets for green, the peak
+  bucket for yellow, and none for red or color none. A positive *d* larger
+  than a bucket's tokens empties that bucket. A negative *d* returns tokens,
+  up to the bucket's burst size. The charge refills nothing and leaves the
+  meter's time unchanged.
+
+The held update and the charge are made together, as if by a header accepted
+in a cycle *a* with *A* <= *a* <= *A* + 5, where *A* = max(*T* + 3, *r*) + 8 -
+L. A counter read whose update slot is accepted before *A* does not include
+the held update, and one accepted after *A* + 5 does. A header on the same
+meter accepted before *A* is colored without the charge, and one accepted
+after *A* + 5 with it. In between, either can happen. A port carries one
+frame at a time, so at most one update per port is held, and it is made
+before the port's next header reaches the counters. No condition on the
+frame rate of the taps is needed for this.
+
+A frame whose ``tuser`` is set only on beats after the window is counted and
+charged with its true length like any other frame. A reset of the instance
+discards a held update and its charge. A frame whose header was accepted
+before a reset and whose ``tlast`` comes after it changes no counter or meter.
 
 The 1,024 meters are RFC 2698 two-rate three-color meters, color-blind or
 color-aware. The pre-color in color-aware mode comes from the header's DSCP
@@ -522,7 +549,8 @@ elapsed time since the meter's last update, with the elapsed time saturated at
 2^40 - 1 ns, and is then capped at its own burst size. This equals clamping
 the elapsed time to each bucket's own fill time, so a long idle period fills
 both buckets and conforming traffic keeps its committed tokens. The packet is
-charged its length in bytes. A timestamp behind the meter's time by up to 1,000 ns refills nothing
+charged its length in bytes, the true or the estimated one as above. A
+timestamp behind the meter's time by up to 1,000 ns refills nothing
 and keeps the meter's time. A timestamp behind by more than that refills
 nothing and takes the new time, so a backward step of the PTP clock does not
 stop the refill. A red packet is dropped when the meter is configured to drop
@@ -602,7 +630,15 @@ place:
   lookups during the burst never match a partly written rule. A cuckoo move
   keeps the flow findable on every lookup.
 * A counter read runs in one update slot and sees exactly the updates of the
-  headers accepted before it.
+  headers accepted before it. A held update of a frame longer than the
+  window counts from the cycle *a* given in `Counters and meters`_, whose
+  bounds also say which reads may or may not include it.
+* A charge at a frame's end and a header on the same meter are applied in
+  the order of their acceptance cycles, with the charge placed at *a* as
+  above. A meter written by MTR_WRITE before *a* takes the charge on its new
+  buckets, with the color the packet was given under the old configuration.
+* A read with clear that runs before a held update leaves the counter with
+  the held update alone once it is made.
 * A W1C write that clears a status bit in the same cycle as the hardware sets
   it leaves the bit set.
 * A register write is used by headers accepted 32 or more cycles after its B
