@@ -96,9 +96,9 @@ You run the SymbiYosys proofs with ``make formal``, which prints one line per
 proof. Each unit has one harness and one ``.sby`` file in ``dv/formal/``, and
 the solver works in ``build/formal/``. Every harness
 starts from reset, drives the unit from free inputs and may assert reset again
-in any cycle. The proofs are k-induction proofs with k = 4, and each is given
-100 s. A proof that fails, is left undecided or runs out of time fails the
-target. Each property is also written as a concurrent assertion in the unit's
+in any cycle. The proofs are k-induction proofs with k = 4 unless a depth is
+given below, and each is given 100 s. A proof that fails, is left undecided
+or runs out of time fails the target. Each property is also written as a concurrent assertion in the unit's
 bound checker (the SVA twin), so it is checked in the simulation tests as well.
 
 The header queue is proved twice. In ``any_pop`` the port's slot may come in
@@ -108,6 +108,13 @@ leave within 12 cycles of its push. The completion FIFO is proved at the size
 that the update engine instantiates (depth 4, 192 bits) under a free
 ``m_cpl_tready``, with pushes only when it is not full. The ingress proof
 leaves the taps, the time bus and the commit inputs free.
+
+The lowest-bit encoder is proved alone at the three widths that the wildcard
+memory uses (64 rules, 16 and 8 positions), with k = 2. The wildcard memory
+is proved with 256 rules (four positions and six segments), with k = 6. Its
+stride tiles are replaced by free read data, so every match vector and every
+update is covered, and the proof checks both encode levels against the
+vectors that reach them.
 
 Order, loss and duplication are proved by following one accepted entry,
 chosen freely by the solver. The harness counts the entries ahead of it and
@@ -154,6 +161,15 @@ dfc_ingress            ``hdr_upd`` follows the update slots and    ``valid_upd_e
                        (``sl_marker``)
 dfc_ingress            An issued header carries the port that      ``issued_port_owner``
                        owns its position (``sl_header_port``)
+dfc_wcam_lowest        ``found`` is set when any bit is, and       ``a_segment_lowest``,
+                       ``index`` is the lowest set bit             ``a_position_lowest``
+                       (``lw_found``, ``lw_lowest``)
+dfc_wcam               A segment's hit and rule are the lowest     ``a_segment_lowest``
+                       set bit of its match vector
+                       (``wc_segment_lowest``)
+dfc_wcam               A lookup's hit and index come from the      ``a_position_lowest``
+                       lowest position whose segment hits
+                       (``wc_position_lowest``)
 =====================  ==========================================  =========================
 
 The pushes that the completion FIFO proof assumes to respect ``full`` are

@@ -30,13 +30,19 @@ module dfc_wcam_checker #(
     input logic [                              2*`DFC_WC_SEG_RULES-1:0] vq_vis,
     input logic                                                         view_copy,
     input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map0,
-    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map1
+    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map1,
+    input logic                                                         lookup_s4,
+    input logic [                   (WC_RULES/`DFC_WC_SEG_RULES)*5-1:0] map_s4,
+    input logic [    WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] seg_hit,
+    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*6-1:0] seg_rule
 );
 
   localparam SEGMENTS = WC_RULES / `DFC_WC_SEG_RULES + `DFC_WC_SPARE_SEGS;
   localparam SEG_W = 5;
   localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
   localparam ROW_W = $clog2(`DFC_WC_ROWS);
+  localparam POSITIONS = WC_RULES / `DFC_WC_SEG_RULES;
+  localparam INDEX_W = SEG_W + RULE_W;
 
   wire addressed = upd_valid && upd && (upd_target == `DFC_TGT_WCAM) && (upd_stage == STAGE[1:0]);
   wire vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE[1:0]);
@@ -50,6 +56,22 @@ module dfc_wcam_checker #(
       seen[map[position*SEG_W+:SEG_W]] = 1'b1;
     end
     return &seen;
+  endfunction
+
+  // Hit and index of the lowest position whose segment hits
+  function automatic logic [INDEX_W:0] lowest_rule(input logic [SEGMENTS-1:0] hits,
+                                                   input logic [SEGMENTS*RULE_W-1:0] rules,
+                                                   input logic [POSITIONS*SEG_W-1:0] map);
+    logic [INDEX_W:0] result;
+    logic [SEG_W-1:0] segment;
+    result = '0;
+    for (int position = POSITIONS - 1; position >= 0; position--) begin
+      segment = map[position*SEG_W+:SEG_W];
+      if ((segment < SEGMENTS) && hits[segment]) begin
+        result = {1'b1, segment, rules[segment*RULE_W+:RULE_W]};
+      end
+    end
+    return result;
   endfunction
 
   // Handshake
@@ -118,6 +140,13 @@ module dfc_wcam_checker #(
   assert property (@(posedge clk) disable iff (rst) !wc_hit |-> (wc_index == '0))
   else $error("wcam: index %0d without a hit", wc_index);
 
+  a_position_lowest :
+  assert property (@(posedge clk) disable iff (rst) {wc_hit, wc_index[INDEX_W-1:0]} == $past(
+      (lookup_s4 && !rst) ? lowest_rule(seg_hit, seg_rule, map_s4) : '0
+  ))
+  else
+    $error("wcam: hit %0b index %0d is not the lowest hitting position's rule", wc_hit, wc_index);
+
   a_query_quiet :
   assert property (@(posedge clk) disable iff (rst) !$past(vq_addressed) |-> (vq_vis == '0))
   else $error("wcam: visibility query answered although not addressed");
@@ -162,5 +191,9 @@ bind dfc_wcam dfc_wcam_checker #(
     .vq_vis       (vq_vis),
     .view_copy    (view_copy),
     .map0         (map0_reg),
-    .map1         (map1_reg)
+    .map1         (map1_reg),
+    .lookup_s4    (lookup_s4_reg),
+    .map_s4       (map_s4_reg),
+    .seg_hit      (seg_hit),
+    .seg_rule     (seg_rule)
 );

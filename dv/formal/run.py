@@ -47,6 +47,13 @@ def read_kind(path, task):
 
 
 def run_proof(sby, path, task, build, timeout):
+    """Run one proof. Returns its status word and run time."""
+    begin = time.monotonic()
+    status = check_proof(sby, path, task, build, timeout)
+    return status, time.monotonic() - begin
+
+
+def check_proof(sby, path, task, build, timeout):
     """Run one proof. Returns its status word."""
     name = path.stem + (f"_{task}" if task else "")
     work = build / name
@@ -97,25 +104,27 @@ def main():
 
     # Start every proof, then report each as it ends
     failed = 0
+    total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         started = {}
         for path, task in proofs:
             future = pool.submit(run_proof, args.sby, path, task, build, args.timeout)
-            started[future] = (path, task, time.monotonic())
+            started[future] = (path, task)
         for future in concurrent.futures.as_completed(started):
-            path, task, begin = started[future]
-            status = future.result()
+            path, task = started[future]
+            status, seconds = future.result()
             label = path.stem + (f" {task}" if task else "")
             kind = read_kind(path, task)
-            seconds = time.monotonic() - begin
             print(f"formal: {label:36} {kind:22} {status:8} {seconds:5.1f} s", flush=True)
+            total += seconds
             if status != "PASS":
                 failed += 1
                 for name in failed_assertions(build, path, task):
                     print(f"formal:   failed {name}", flush=True)
 
     # An undecided or unfinished proof counts as a failure
-    print(f"formal: {len(proofs) - failed} passed, {failed} failed")
+    print(f"formal: {len(proofs) - failed} passed, {failed} failed, "
+          f"{total:.1f} s of proof time in all")
     return 1 if failed else 0
 
 

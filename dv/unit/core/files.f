@@ -7,6 +7,7 @@ dv/checkers/dfc_compress_checker.sv
 dv/checkers/dfc_parser_checker.sv
 dv/checkers/dfc_exact_checker.sv
 dv/checkers/dfc_wcam_checker.sv
+dv/checkers/dfc_wcam_segment_checker.sv
 dv/checkers/dfc_resolve_checker.sv
 dv/checkers/dfc_rss_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv

@@ -5,4 +5,5 @@ rtl/core/dfc_wcam_segment.v
 rtl/core/dfc_wcam.v
 dv/checkers/dfc_ram_checker.sv
 dv/checkers/dfc_wcam_checker.sv
+dv/checkers/dfc_wcam_segment_checker.sv
 dv/unit/wcam/tb_wcam.sv
