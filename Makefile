@@ -42,10 +42,14 @@ test:
 
 top-harness: $(TOP_HARNESS)
 
-mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --harness "$(TOP_HARNESS)"
+# Run every mutant, or only the rows listed in MUTANTS (for example MUTANTS="M031 M032")
+MUTANTS ?=
 
-# Prove the queue, completion FIFO and slot schedule properties
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --harness "$(TOP_HARNESS)" \
+	  $(addprefix --only ,$(MUTANTS))
+
+# Prove the formal properties of dv/formal, one line per proof
 SBY ?= sby
 
 formal:

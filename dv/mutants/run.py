@@ -43,10 +43,16 @@ def read_units(path):
     return {l.split("#")[0].strip() for l in path.read_text().splitlines()} - {""}
 
 
+def unit_test(row, unit_names):
+    """The unit named by the row's test (unit or unit/seed), or ''."""
+    name = row["test"].split("/")[0]
+    return name if name in unit_names else ""
+
+
 def row_unit(row, unit_names):
     """A unit test names its unit. A top-level test's row belongs to its file's unit."""
-    if row["test"] in unit_names:
-        return row["test"]
+    if unit_test(row, unit_names):
+        return unit_test(row, unit_names)
     stem = Path(row["file"]).stem
     return stem[4:] if stem.startswith("dfc_") else stem
 
@@ -88,6 +94,11 @@ def apply(row, copy):
     return ""
 
 
+def build_root(harness):
+    """The build folder that holds a harness path of the form BUILD/top/obj/NAME."""
+    return Path(harness).parents[2]
+
+
 def run_row(row, build, harness, timeout, unit_names):
     copy = make_copy(row, build)
     error = apply(row, copy)
@@ -95,7 +106,8 @@ def run_row(row, build, harness, timeout, unit_names):
         return "bad row", error
 
     # Build the harness of the mutated tree for a top-level test
-    if row["test"] not in unit_names:
+    unit = unit_test(row, unit_names)
+    if not unit:
         log = copy / "build/top-harness.log"
         log.parent.mkdir(parents=True, exist_ok=True)
         code = run_tests.run_command(["make", "-C", str(copy), "top-harness", "BUILD=build"],
@@ -103,9 +115,15 @@ def run_row(row, build, harness, timeout, unit_names):
         if code != 0:
             return "build error", f"harness did not build, see {log}"
 
+    # A unit's name means its testbench, even where a top-level test has the same name
     tests = run_tests.collect(copy, [row["test"]])
+    if unit:
+        tests = [t for t in tests if t.kind == "unit"]
     if not tests:
         return "bad row", f"no test named {row['test']}"
+    # Run the copy's own harness, also where the given path points outside the copy
+    if harness:
+        harness = str(copy / "build" / Path(harness).relative_to(build_root(harness)))
     run_tests.run_all(copy, tests, copy / "build/tests", 1, timeout, harness)
     states = {t.status for t in tests}
     if run_tests.FAILED in states:
@@ -123,7 +141,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
-    parser.add_argument("--harness", default="", help="top-level harness binary, relative to the tree")
+    parser.add_argument("--harness", default="", help="top-level harness binary as BUILD/top/obj/NAME; each copy runs its own")
     parser.add_argument("--only", action="append", help="run only this mutant id")
     parser.add_argument("--table", default=str(TABLE))
     args = parser.parse_args()
