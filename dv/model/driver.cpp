@@ -382,6 +382,8 @@ const Command& Driver::emit(Command c) {
   if (model) {
     const int actual = c.send_last ? static_cast<int>(c.beats.size()) : -1;
     c.expected = model->execute(c.beats, c.send_last, actual);
+    if (c.opcode == DEF_OP_EX_INSERT && c.expected.status == DEF_ST_OK)
+      c.moves = static_cast<int>(model->last_insert().moves.size());
   }
   out.push_back(c);
   return out.back();

@@ -23,6 +23,7 @@ struct Command {
   int rules = 0;                            // wildcard rules carried by a burst
   Completion expected;
   bool send_last = true;  // tlast on the final beat
+  int moves = -1;         // displacements of an insert that the model accepts
 };
 
 // Raw command with its header filled in

@@ -273,11 +273,13 @@ Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error
     if (!active || stage != s) continue;
     const GroupState& g = rules.stages[s][group];
     const Action* act = nullptr;
+    int hit = kHitExact;
     if (g.exact_enabled) {
       auto it = g.flows.find(exact_bytes(g.ex_template, hv));
       if (it != g.flows.end()) act = &it->second;
     }
     if (!act) {
+      hit = kHitWildcard;
       for (const WildcardRule& rule : g.rules) {
         bool all = true;
         for (const Pred& p : rule.preds)
@@ -291,7 +293,13 @@ Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error
         }
       }
     }
-    if (!act) act = &g.default_action;
+    if (!act) {
+      hit = kHitDefault;
+      act = &g.default_action;
+    }
+    ++post->lookups;
+    post->group[s] = group;
+    post->hit[s] = hit;
 
     if (act->fate != DEF_FATE_NONE) {
       fate = act->fate;

@@ -142,7 +142,16 @@ struct PostRequest {
   bool mtr_v = false;
   int mtr = 0;
   int rss_context = -1;  // fate RSS only
+
+  // Lookup path: the group and the kind of hit in each stage looked up, -1 elsewhere
+  int lookups = 0;
+  int group[4] = {-1, -1, -1, -1};
+  int hit[4] = {-1, -1, -1, -1};
 };
+
+const int kHitDefault = 0;
+const int kHitWildcard = 1;
+const int kHitExact = 2;
 
 Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error, int port,
                 const PortCfg& cfg, int seq, int epoch, bool parse_error, bool len_est,

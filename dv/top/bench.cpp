@@ -332,6 +332,7 @@ void Instance::expect_header(const Accepted& a) {
   const std::vector<uint8_t>& bytes = it->second.packet.bytes;
   e.head.assign(bytes.begin(), bytes.begin() + std::min<size_t>(bytes.size(), 128));
   expected.push_back(e);
+  bench.fcov.header(*this, it->second.packet, a, hv, parse_error);
   if (parse_error) {
     ++parse_err_count[a.port];
     irq_model |= 1u << (a.port ? DFC_IRQ_P1_PARSE_ERR : DFC_IRQ_P0_PARSE_ERR);
@@ -382,6 +383,7 @@ void Instance::step_models(uint64_t cycle, bool por, uint64_t time_ns, const Tap
     frames.erase(id);
     ++refused;
   }
+  bench.fcov.cycle(*this, static_cast<int>(ingress.refused.size()));
   irq_model |= ingress.irq_set;
   ingress.irq_set = 0;
 }
@@ -432,9 +434,11 @@ void Instance::check_result(uint64_t cycle) {
   frame.bytes = e.frame_length;
   frame.ended = e.header.ended;
   bool match = false;
+  size_t matched = 0;
   for (size_t i = 0; i < allowed.size() && !match; ++i)
     if (got_bits == allowed[i].bits()) {
       match = true;
+      matched = i;
       post.apply(outcomes[i], requests[request_of[i]], e.hv, e.header.issue_cycle, frame);
     }
   if (!match && !outcomes.empty())
@@ -457,6 +461,7 @@ void Instance::check_result(uint64_t cycle) {
   }
   if (got_bits.get(121, 7) != 0) bench.error(std::string(name) + ": reserved result bits set");
   if (on_result) on_result(e, got);
+  if (match) bench.fcov.result(*this, e, got, requests[request_of[matched]]);
 
   // Latency figures
   if (results++ == 0) first_result_cycle = cycle;
@@ -475,6 +480,7 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
   ++ring.completions;
   ring.last_completion_cycle = cycle;
   completion_cycle[cmd.tag] = cycle;
+  bench.fcov.completion(*this, cmd, got);
   Bits want = cmd.expected.bits();
 
   // A counter read's data is checked once the headers before it have been checked
@@ -632,6 +638,7 @@ uint32_t Bench::read(int which, uint16_t addr) {
   m.ar_done = false;
   m.raddr = addr;
   wait_until([&] { return m.read_done; }, 2000, "a register read");
+  fcov.register_read(addr, m.rdata);
   return m.rdata;
 }
 

@@ -14,6 +14,7 @@
 
 #include "Vdfc_top.h"
 #include "driver.h"
+#include "fcov.h"
 #include "packet.h"
 #include "post_model.h"
 #include "ref_model.h"
@@ -242,6 +243,7 @@ class Bench {
   int errors = 0;
   bool por = true;
   std::unique_ptr<Instance> inst[2];
+  Fcov fcov;
 
   Instance& rx() { return *inst[kReceive]; }
   Instance& tx() { return *inst[kTransmit]; }

@@ -24,6 +24,8 @@ int main(int argc, char** argv) {
     std::printf("unknown test %s\nTEST FAILED\n", test.c_str());
     return 1;
   }
+  bench.fcov.print();
+  for (const std::string& bin : bench.fcov.undeclared) bench.error("coverage bin " + bin + " is not declared");
   std::printf("%llu cycles, %d errors\n", static_cast<unsigned long long>(bench.cycle), bench.errors);
   if (bench.errors) {
     std::printf("TEST FAILED\n");

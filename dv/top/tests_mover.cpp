@@ -231,6 +231,9 @@ void FillRun::moving_flow(const Flow& f, size_t index, const MoverOutcome& plann
   if (accepted.empty() || accepted.front() > sent || accepted.back() < completed)
     bench_.error(std::string(in_.name) + ": lookups of the moving flow do not span the insert");
   if (gap > 3) bench_.error(std::string(in_.name) + ": a slot of port 0 went without the flow");
+  if (same && !wrong && !accepted.empty() && accepted.front() <= sent && accepted.back() >= completed &&
+      gap <= 3)
+    bench_.fcov.hit("corner.moving_flow_hit_every_slot");
   ++moving_checks_;
 }
 
