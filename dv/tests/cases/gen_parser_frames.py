@@ -283,6 +283,15 @@ def main():
         frames.append((f"cut{cut}-vlan", bytes(l2([0x8100, 0x88A8]) / l3v4("tcp") /
                                                l4("tcp"))[:cut] or b"\0"))
 
+    # Tunnel headers that start inside the window and end past it
+    under = l2([]) / l3v6(("hop", "dest"), (48, 16))
+    add("gtpu-echo-past-window", under / UDP(sport=high_port(), dport=2152) /
+        Raw(struct.pack("!BBHI", 0x32, 0x01, 4, 0) + bytes(4)), length=200)
+    add("gtpu-gpdu-past-window", under / UDP(sport=high_port(), dport=2152) /
+        Raw(gtpu_header(rng.randrange(1 << 32), bytes(inner_ip("v4", "udp")))), length=200)
+    add("vxlan-past-window", under / UDP(sport=high_port(), dport=4789) / VXLAN(vni=3) /
+        l2([]) / inner_ip("v4", "tcp"), length=200)
+
     # Write the capture and the frame names
     with open(OUTPUT, "wb") as capture:
         capture.write(struct.pack("<IHHiIII", 0xA1B2C3D4, 2, 4, 0, 0, 65535, ETHERNET_LINK))
