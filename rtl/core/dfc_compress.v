@@ -56,19 +56,11 @@ module dfc_compress (
   localparam ADDR_BYTES = 16;
 
   // Update address and data layout
-  localparam LPM_ENTRY_W = $clog2(`DFC_LPM_ENTRIES);
-  localparam LPM_TABLE_LSB = LPM_ENTRY_W;
-  localparam LPM_TABLE_W = 4;
-  localparam RNG_ENTRY_W = $clog2(`DFC_RNG_ENTRIES);
-  localparam RNG_FIELD_BIT = RNG_ENTRY_W;
-  localparam LPM_VALUE = 0;
-  localparam LPM_LENGTH = 128;
-  localparam LPM_CLASS = 136;
-  localparam RNG_LOW = 0;
-  localparam RNG_HIGH = 16;
-  localparam RNG_CLASS = 32;
-  localparam REQ_DATA_W = 144;
-  localparam REQ_ADDR_W = LPM_TABLE_LSB + LPM_TABLE_W;
+  localparam LPM_ENTRY_W = `DFC_UPD_LPM_ENTRY_W;
+  localparam LPM_TABLE_W = `DFC_UPD_LPM_TABLE_W;
+  localparam RNG_ENTRY_W = `DFC_UPD_RNG_ENTRY_W;
+  localparam REQ_DATA_W = `DFC_UPD_LPM_DATA_W;
+  localparam REQ_ADDR_W = `DFC_UPD_LPM_TABLE + LPM_TABLE_W;
   localparam CLASS_BYTE_W = 8;
 
   // Query address
@@ -103,7 +95,6 @@ module dfc_compress (
 
   // Header fields, byte-reversed so that a field reads MSB first
   wire    [           `DFC_HV_W-1:0] hv_net;
-  wire    [                    15:0] parse_flags;
   wire                               tunnel;
   wire    [                     7:0] inner_l3info;
   wire    [                     7:0] outer_l3info;
@@ -159,8 +150,7 @@ module dfc_compress (
   end
 
   // Pick the innermost layer
-  assign parse_flags = hv_net[8*(HV_BYTES-`DFC_HV_PFLAGS-2)+:16];
-  assign tunnel = parse_flags[`DFC_PF_TUNNEL];
+  assign tunnel = in_hv[`DFC_PF_HV_BIT(`DFC_PF_TUNNEL)];
   assign epoch = in_meta[`DFC_META_EPOCH];
 
   assign outer_l3info = in_hv[8*(`DFC_HV_OUTER+`DFC_L_L3INFO)+:8];
@@ -256,8 +246,8 @@ module dfc_compress (
   assign rng_write = req_valid_reg && (req_op_reg == `DFC_UOP_RNG_WRITE);
   assign rng_vis = req_valid_reg &&
       ((req_op_reg == `DFC_UOP_RNG_WRITE) || (req_op_reg == `DFC_UOP_RNG_VIS));
-  assign req_table = req_addr_reg[LPM_TABLE_LSB+:LPM_TABLE_W];
-  assign req_field = req_addr_reg[RNG_FIELD_BIT];
+  assign req_table = req_addr_reg[`DFC_UPD_LPM_TABLE+:LPM_TABLE_W];
+  assign req_field = req_addr_reg[`DFC_UPD_RNG_FIELD];
 
   // Prefix tables
   for (t = 0; t < LPM_TABLES; t = t + 1) begin : g_lpm
@@ -278,10 +268,10 @@ module dfc_compress (
         .class_code     (class_code),
         .write_en       (lpm_write && (req_table == t)),
         .vis_en         (lpm_vis && (req_table == t)),
-        .write_entry    (req_addr_reg[LPM_ENTRY_W-1:0]),
-        .write_value    (req_data_reg[LPM_VALUE+:WIDTH]),
-        .write_length   (req_data_reg[LPM_LENGTH+:8]),
-        .write_class    (req_data_reg[LPM_CLASS+:CLASS_W]),
+        .write_entry    (req_addr_reg[`DFC_UPD_LPM_ENTRY+:LPM_ENTRY_W]),
+        .write_value    (req_data_reg[`DFC_UPD_LPM_VALUE+:WIDTH]),
+        .write_length   (req_data_reg[`DFC_UPD_LPM_LENGTH+:`DFC_UPD_LPM_LENGTH_W]),
+        .write_class    (req_data_reg[`DFC_UPD_LPM_CLASS+:CLASS_W]),
         .vis_we         (req_vis_we_reg),
         .vis_val        (req_vis_val_reg),
         .view_copy      (view_copy),
@@ -307,10 +297,10 @@ module dfc_compress (
         .class_code     (class_code),
         .write_en       (rng_write && (req_field == t)),
         .vis_en         (rng_vis && (req_field == t)),
-        .write_entry    (req_addr_reg[RNG_ENTRY_W-1:0]),
-        .write_low      (req_data_reg[RNG_LOW+:PORT_W]),
-        .write_high     (req_data_reg[RNG_HIGH+:PORT_W]),
-        .write_class    (req_data_reg[RNG_CLASS+:`DFC_CLSW_RNG]),
+        .write_entry    (req_addr_reg[`DFC_UPD_RNG_ENTRY+:RNG_ENTRY_W]),
+        .write_low      (req_data_reg[`DFC_UPD_RNG_LOW+:PORT_W]),
+        .write_high     (req_data_reg[`DFC_UPD_RNG_HIGH+:PORT_W]),
+        .write_class    (req_data_reg[`DFC_UPD_RNG_CLASS+:`DFC_CLSW_RNG]),
         .vis_we         (req_vis_we_reg),
         .vis_val        (req_vis_val_reg),
         .view_copy      (view_copy),
@@ -388,7 +378,6 @@ module dfc_compress (
     upd_addr[`DFC_UPD_ADDR_W-1:REQ_ADDR_W],
     vq_stage,
     hv_net,
-    parse_flags,
     l3info,
     outer_tos,
     inner_tos,

@@ -133,7 +133,7 @@ module dfc_keybuild #(
   // Short field vector, multi-byte fields most significant byte first
   // Pad to every selector value, so selectors past the key space read 0
   assign key_space = {{(2048 - `DFC_KSP_W) {1'b0}}, cls_reg, hv_reg};
-  assign tunnel = hv_reg[8*(`DFC_HV_PFLAGS+1-`DFC_PF_TUNNEL/8)+`DFC_PF_TUNNEL%8];
+  assign tunnel = hv_reg[`DFC_PF_HV_BIT(`DFC_PF_TUNNEL)];
 
   assign sfv[8*`DFC_SFV_CLS+:`DFC_CLS_W] = cls_reg;
   assign sfv[8*`DFC_SFV_SPORT+:8*PORT_BYTES] = tunnel ?

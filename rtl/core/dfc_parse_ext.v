@@ -4,7 +4,6 @@
 
 module dfc_parse_ext #(
     parameter BLOCK    = `DFC_HV_OUTER,
-    parameter KIND_W   = 4,
     parameter OFFSET_W = 8
 ) (
     input  wire                   clk,
@@ -14,7 +13,7 @@ module dfc_parse_ext #(
     input  wire [ `DFC_WIN_W-1:0] s_data,
     input  wire [`DFC_META_W-1:0] s_meta,
     input  wire [  `DFC_HV_W-1:0] s_hv,
-    input  wire [     KIND_W-1:0] s_kind,
+    input  wire [`DFC_KIND_W-1:0] s_kind,
     input  wire [   OFFSET_W-1:0] s_offset,
     input  wire [            7:0] s_proto,
     output wire                   m_valid,
@@ -22,15 +21,10 @@ module dfc_parse_ext #(
     output wire [ `DFC_WIN_W-1:0] m_data,
     output wire [`DFC_META_W-1:0] m_meta,
     output wire [  `DFC_HV_W-1:0] m_hv,
-    output wire [     KIND_W-1:0] m_kind,
+    output wire [`DFC_KIND_W-1:0] m_kind,
     output wire [   OFFSET_W-1:0] m_offset,
     output wire [            7:0] m_proto
 );
-
-  localparam [KIND_W-1:0] KIND_NONE = 0;
-  localparam [KIND_W-1:0] KIND_EXT = 5;
-  localparam [KIND_W-1:0] KIND_L4 = 6;
-  localparam [KIND_W-1:0] KIND_L4_OPAQUE = 7;
 
   localparam [7:0] NH_HOP_BY_HOP = 8'd0;
   localparam [7:0] NH_ROUTING = 8'd43;
@@ -46,24 +40,19 @@ module dfc_parse_ext #(
   localparam HV_L3INFO = 8 * (BLOCK + `DFC_L_L3INFO);
   localparam HV_FRAG = 8 * (BLOCK + `DFC_L_FRAG);
 
-  function integer flag_bit;
-    input integer flag;
-    flag_bit = 8 * `DFC_HV_PFLAGS + 8 * (1 - flag / 8) + flag % 8;
-  endfunction
-
-  localparam HV_PARSE_ERR = flag_bit(`DFC_PF_PARSE_ERR);
+  localparam HV_PARSE_ERR = `DFC_PF_HV_BIT(`DFC_PF_PARSE_ERR);
 
   reg                     valid_reg;
   reg                     upd_reg;
   reg  [  `DFC_WIN_W-1:0] data_reg;
   reg  [ `DFC_META_W-1:0] meta_reg;
   reg  [   `DFC_HV_W-1:0] hv_reg;
-  reg  [      KIND_W-1:0] kind_reg;
+  reg  [ `DFC_KIND_W-1:0] kind_reg;
   reg  [    OFFSET_W-1:0] offset_reg;
   reg  [             7:0] proto_reg;
 
   reg  [   `DFC_HV_W-1:0] hv_next;
-  reg  [      KIND_W-1:0] kind_next;
+  reg  [ `DFC_KIND_W-1:0] kind_next;
   reg  [    OFFSET_W-1:0] offset_next;
   reg  [             7:0] proto_next;
 
@@ -103,7 +92,7 @@ module dfc_parse_ext #(
     offset_next = s_offset;
     proto_next = s_proto;
 
-    if (s_kind == KIND_EXT) begin
+    if (s_kind == `DFC_KIND_EXT) begin
       if (fits) begin
         hv_next[HV_PROTO+:8] = next_header;
         if (fragment) begin
@@ -112,9 +101,9 @@ module dfc_parse_ext #(
           hv_next[HV_L3INFO+`DFC_L3I_FIRST_FRAG] = more_fragments && fragment_offset == 13'd0;
         end
         if (fragment && fragment_offset != 13'd0) begin
-          kind_next = KIND_L4_OPAQUE;
+          kind_next = `DFC_KIND_L4_OPAQUE;
         end else begin
-          kind_next = next_is_ext ? KIND_EXT : KIND_L4;
+          kind_next = next_is_ext ? `DFC_KIND_EXT : `DFC_KIND_L4;
         end
         offset_next = ext_end[OFFSET_W-1:0];
         proto_next  = next_header;
@@ -123,7 +112,7 @@ module dfc_parse_ext #(
         // is cleared rather than left at that header's type.
         hv_next[HV_PROTO+:8] = 8'h00;
         hv_next[HV_PARSE_ERR] = 1'b1;
-        kind_next = KIND_NONE;
+        kind_next = `DFC_KIND_NONE;
       end
     end
   end

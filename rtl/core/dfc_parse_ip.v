@@ -5,7 +5,6 @@
 module dfc_parse_ip #(
     parameter BLOCK    = `DFC_HV_OUTER,
     parameter INNER    = 0,
-    parameter KIND_W   = 4,
     parameter OFFSET_W = 8
 ) (
     input  wire                   clk,
@@ -15,7 +14,7 @@ module dfc_parse_ip #(
     input  wire [ `DFC_WIN_W-1:0] s_data,
     input  wire [`DFC_META_W-1:0] s_meta,
     input  wire [  `DFC_HV_W-1:0] s_hv,
-    input  wire [     KIND_W-1:0] s_kind,
+    input  wire [`DFC_KIND_W-1:0] s_kind,
     input  wire [   OFFSET_W-1:0] s_offset,
     input  wire [            7:0] s_proto,
     output wire                   m_valid,
@@ -23,18 +22,10 @@ module dfc_parse_ip #(
     output wire [ `DFC_WIN_W-1:0] m_data,
     output wire [`DFC_META_W-1:0] m_meta,
     output wire [  `DFC_HV_W-1:0] m_hv,
-    output wire [     KIND_W-1:0] m_kind,
+    output wire [`DFC_KIND_W-1:0] m_kind,
     output wire [   OFFSET_W-1:0] m_offset,
     output wire [            7:0] m_proto
 );
-
-  localparam [KIND_W-1:0] KIND_NONE = 0;
-  localparam [KIND_W-1:0] KIND_IPV4 = 2;
-  localparam [KIND_W-1:0] KIND_IPV6 = 3;
-  localparam [KIND_W-1:0] KIND_IP_ANY = 4;
-  localparam [KIND_W-1:0] KIND_EXT = 5;
-  localparam [KIND_W-1:0] KIND_L4 = 6;
-  localparam [KIND_W-1:0] KIND_L4_OPAQUE = 7;
 
   localparam [15:0] ETYPE_IPV4 = 16'h0800;
   localparam [15:0] ETYPE_IPV6 = 16'h86DD;
@@ -62,28 +53,23 @@ module dfc_parse_ip #(
   localparam HV_IPLEN = 8 * (BLOCK + `DFC_L_IPLEN);
   localparam HV_FRAME_LEN = 8 * `DFC_HV_FRAME_LEN;
 
-  function integer flag_bit;
-    input integer flag;
-    flag_bit = 8 * `DFC_HV_PFLAGS + 8 * (1 - flag / 8) + flag % 8;
-  endfunction
-
-  localparam HV_PARSE_ERR = flag_bit(`DFC_PF_PARSE_ERR);
-  localparam HV_LEN_EST = flag_bit(`DFC_PF_LEN_EST);
-  localparam HV_L3_PARSED = flag_bit(INNER != 0 ? `DFC_PF_INNER_L3 : `DFC_PF_OUTER_L3);
+  localparam HV_PARSE_ERR = `DFC_PF_HV_BIT(`DFC_PF_PARSE_ERR);
+  localparam HV_LEN_EST = `DFC_PF_HV_BIT(`DFC_PF_LEN_EST);
+  localparam HV_L3_PARSED = `DFC_PF_HV_BIT(INNER != 0 ? `DFC_PF_INNER_L3 : `DFC_PF_OUTER_L3);
 
   reg                     valid_reg;
   reg                     upd_reg;
   reg  [  `DFC_WIN_W-1:0] data_reg;
   reg  [ `DFC_META_W-1:0] meta_reg;
   reg  [   `DFC_HV_W-1:0] hv_reg;
-  reg  [      KIND_W-1:0] kind_reg;
+  reg  [ `DFC_KIND_W-1:0] kind_reg;
   reg  [    OFFSET_W-1:0] offset_reg;
   reg  [             7:0] proto_reg;
 
   reg  [   `DFC_HV_W-1:0] hv_fields;
   reg  [   `DFC_HV_W-1:0] hv_next;
   reg  [ `DFC_META_W-1:0] meta_next;
-  reg  [      KIND_W-1:0] kind_next;
+  reg  [ `DFC_KIND_W-1:0] kind_next;
   reg  [    OFFSET_W-1:0] offset_next;
   reg  [             7:0] proto_next;
 
@@ -102,9 +88,9 @@ module dfc_parse_ip #(
   // Decode the version
   wire [3:0] version = head[7:4];
   wire [3:0] ihl = head[3:0];
-  wire is_ipv4 = (s_kind == KIND_IPV4 || s_kind == KIND_IP_ANY) && version == 4'd4;
-  wire is_ipv6 = (s_kind == KIND_IPV6 || s_kind == KIND_IP_ANY) && version == 4'd6;
-  wire expected = s_kind == KIND_IPV4 || s_kind == KIND_IPV6 || s_kind == KIND_IP_ANY;
+  wire is_ipv4 = (s_kind == `DFC_KIND_IPV4 || s_kind == `DFC_KIND_IP_ANY) && version == 4'd4;
+  wire is_ipv6 = (s_kind == `DFC_KIND_IPV6 || s_kind == `DFC_KIND_IP_ANY) && version == 4'd6;
+  wire expected = s_kind == `DFC_KIND_IPV4 || s_kind == `DFC_KIND_IPV6 || s_kind == `DFC_KIND_IP_ANY;
 
   // Check the header against the window
   wire [SUM_W-1:0] start = {{(SUM_W - OFFSET_W) {1'b0}}, s_offset};
@@ -148,7 +134,7 @@ module dfc_parse_ip #(
       hv_fields[HV_DST+8*12+:32] = head[8*16+:32];
       hv_fields[HV_IPLEN+:16] = head[8*2+:16];
       hv_fields[HV_L3_PARSED] = 1'b1;
-      kind_next = (fragment_offset != 13'd0) ? KIND_L4_OPAQUE : KIND_L4;
+      kind_next = (fragment_offset != 13'd0) ? `DFC_KIND_L4_OPAQUE : `DFC_KIND_L4;
       offset_next = ipv4_end[OFFSET_W-1:0];
       proto_next = head[8*9+:8];
     end else if (ipv6_ok) begin
@@ -163,12 +149,12 @@ module dfc_parse_ip #(
       hv_fields[HV_DST+:128] = head[8*24+:128];
       hv_fields[HV_IPLEN+:16] = head[8*4+:16];
       hv_fields[HV_L3_PARSED] = 1'b1;
-      kind_next = next_is_ext ? KIND_EXT : KIND_L4;
+      kind_next = next_is_ext ? `DFC_KIND_EXT : `DFC_KIND_L4;
       offset_next = ipv6_end[OFFSET_W-1:0];
       proto_next = next_header;
     end else if (expected) begin
       hv_fields[HV_PARSE_ERR] = 1'b1;
-      kind_next = KIND_NONE;
+      kind_next = `DFC_KIND_NONE;
     end
   end
 
@@ -186,8 +172,8 @@ module dfc_parse_ip #(
       wire [LENGTH_W-1:0] ipv6_header = {{(LENGTH_W - SUM_W) {1'b0}}, IPV6_BYTES};
       wire [SUM_W-1:0] ipv4_len_end = start + IPV4_LEN_END;
       wire [SUM_W-1:0] ipv6_len_end = start + IPV6_LEN_END;
-      wire ipv4_len_ok = s_kind == KIND_IPV4 && version == 4'd4 && ipv4_len_end <= limit;
-      wire ipv6_len_ok = s_kind == KIND_IPV6 && version == 4'd6 && ipv6_len_end <= limit;
+      wire ipv4_len_ok = s_kind == `DFC_KIND_IPV4 && version == 4'd4 && ipv4_len_end <= limit;
+      wire ipv6_len_ok = s_kind == `DFC_KIND_IPV6 && version == 4'd6 && ipv6_len_end <= limit;
       wire [LENGTH_W-1:0] ip_length = ipv4_len_ok ? total_length + header_start :
           payload_length + ipv6_header + header_start;
       wire [LENGTH_W-1:0] length_max = {{(LENGTH_W - `DFC_LEN_W) {1'b0}}, LEN_MAX};

@@ -5,7 +5,6 @@
 module dfc_parse_l2 #(
     parameter BLOCK    = `DFC_HV_OUTER,
     parameter INNER    = 0,
-    parameter KIND_W   = 4,
     parameter OFFSET_W = 8
 ) (
     input  wire                   clk,
@@ -15,7 +14,7 @@ module dfc_parse_l2 #(
     input  wire [ `DFC_WIN_W-1:0] s_data,
     input  wire [`DFC_META_W-1:0] s_meta,
     input  wire [  `DFC_HV_W-1:0] s_hv,
-    input  wire [     KIND_W-1:0] s_kind,
+    input  wire [`DFC_KIND_W-1:0] s_kind,
     input  wire [   OFFSET_W-1:0] s_offset,
     input  wire [            7:0] s_proto,
     output wire                   m_valid,
@@ -23,15 +22,10 @@ module dfc_parse_l2 #(
     output wire [ `DFC_WIN_W-1:0] m_data,
     output wire [`DFC_META_W-1:0] m_meta,
     output wire [  `DFC_HV_W-1:0] m_hv,
-    output wire [     KIND_W-1:0] m_kind,
+    output wire [`DFC_KIND_W-1:0] m_kind,
     output wire [   OFFSET_W-1:0] m_offset,
     output wire [            7:0] m_proto
 );
-
-  localparam [KIND_W-1:0] KIND_NONE = 0;
-  localparam [KIND_W-1:0] KIND_ETH = 1;
-  localparam [KIND_W-1:0] KIND_IPV4 = 2;
-  localparam [KIND_W-1:0] KIND_IPV6 = 3;
 
   localparam [15:0] TPID_CTAG = 16'h8100;
   localparam [15:0] TPID_STAG = 16'h88A8;
@@ -49,25 +43,20 @@ module dfc_parse_l2 #(
   localparam HV_ETYPE = 8 * (BLOCK + `DFC_L_ETYPE);
   localparam HV_VLANS = 8 * (BLOCK + `DFC_L_L3INFO) + `DFC_L3I_VLANS;
 
-  function integer flag_bit;
-    input integer flag;
-    flag_bit = 8 * `DFC_HV_PFLAGS + 8 * (1 - flag / 8) + flag % 8;
-  endfunction
-
-  localparam HV_PARSE_ERR = flag_bit(`DFC_PF_PARSE_ERR);
-  localparam HV_INNER_L2 = flag_bit(`DFC_PF_INNER_L2);
+  localparam HV_PARSE_ERR = `DFC_PF_HV_BIT(`DFC_PF_PARSE_ERR);
+  localparam HV_INNER_L2 = `DFC_PF_HV_BIT(`DFC_PF_INNER_L2);
 
   reg                     valid_reg;
   reg                     upd_reg;
   reg  [  `DFC_WIN_W-1:0] data_reg;
   reg  [ `DFC_META_W-1:0] meta_reg;
   reg  [   `DFC_HV_W-1:0] hv_reg;
-  reg  [      KIND_W-1:0] kind_reg;
+  reg  [ `DFC_KIND_W-1:0] kind_reg;
   reg  [    OFFSET_W-1:0] offset_reg;
   reg  [             7:0] proto_reg;
 
   reg  [   `DFC_HV_W-1:0] hv_next;
-  reg  [      KIND_W-1:0] kind_next;
+  reg  [ `DFC_KIND_W-1:0] kind_next;
   reg  [    OFFSET_W-1:0] offset_next;
 
   wire [8*HEAD_BYTES-1:0] head;
@@ -105,7 +94,7 @@ module dfc_parse_l2 #(
     kind_next = s_kind;
     offset_next = s_offset;
 
-    if (s_kind == KIND_ETH) begin
+    if (s_kind == `DFC_KIND_ETH) begin
       if (fits) begin
         hv_next[HV_DMAC+:48] = head[0+:48];
         hv_next[HV_SMAC+:48] = head[48+:48];
@@ -121,16 +110,16 @@ module dfc_parse_l2 #(
           hv_next[HV_INNER_L2] = 1'b1;
         end
         if (ether_type == ETYPE_IPV4) begin
-          kind_next = KIND_IPV4;
+          kind_next = `DFC_KIND_IPV4;
         end else if (ether_type == ETYPE_IPV6) begin
-          kind_next = KIND_IPV6;
+          kind_next = `DFC_KIND_IPV6;
         end else begin
-          kind_next = KIND_NONE;
+          kind_next = `DFC_KIND_NONE;
         end
         offset_next = head_end[OFFSET_W-1:0];
       end else begin
         hv_next[HV_PARSE_ERR] = 1'b1;
-        kind_next = KIND_NONE;
+        kind_next = `DFC_KIND_NONE;
       end
     end
   end

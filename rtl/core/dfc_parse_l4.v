@@ -5,7 +5,6 @@
 module dfc_parse_l4 #(
     parameter BLOCK    = `DFC_HV_OUTER,
     parameter INNER    = 0,
-    parameter KIND_W   = 4,
     parameter OFFSET_W = 8
 ) (
     input  wire                   clk,
@@ -15,7 +14,7 @@ module dfc_parse_l4 #(
     input  wire [ `DFC_WIN_W-1:0] s_data,
     input  wire [`DFC_META_W-1:0] s_meta,
     input  wire [  `DFC_HV_W-1:0] s_hv,
-    input  wire [     KIND_W-1:0] s_kind,
+    input  wire [`DFC_KIND_W-1:0] s_kind,
     input  wire [   OFFSET_W-1:0] s_offset,
     input  wire [            7:0] s_proto,
     output wire                   m_valid,
@@ -23,17 +22,10 @@ module dfc_parse_l4 #(
     output wire [ `DFC_WIN_W-1:0] m_data,
     output wire [`DFC_META_W-1:0] m_meta,
     output wire [  `DFC_HV_W-1:0] m_hv,
-    output wire [     KIND_W-1:0] m_kind,
+    output wire [`DFC_KIND_W-1:0] m_kind,
     output wire [   OFFSET_W-1:0] m_offset,
     output wire [            7:0] m_proto
 );
-
-  localparam [KIND_W-1:0] KIND_NONE = 0;
-  localparam [KIND_W-1:0] KIND_EXT = 5;
-  localparam [KIND_W-1:0] KIND_L4 = 6;
-  localparam [KIND_W-1:0] KIND_L4_OPAQUE = 7;
-  localparam [KIND_W-1:0] KIND_UDP_PAYLOAD = 8;
-  localparam [KIND_W-1:0] KIND_GRE = 9;
 
   localparam [7:0] PROTO_ICMP = 8'd1;
   localparam [7:0] PROTO_TCP = 8'd6;
@@ -58,25 +50,20 @@ module dfc_parse_l4 #(
   localparam HV_ICMPCODE = 8 * (BLOCK + `DFC_L_ICMPCODE);
   localparam HV_L4TYPE = 8 * (BLOCK + `DFC_L_L4TYPE);
 
-  function integer flag_bit;
-    input integer flag;
-    flag_bit = 8 * `DFC_HV_PFLAGS + 8 * (1 - flag / 8) + flag % 8;
-  endfunction
-
-  localparam HV_PARSE_ERR = flag_bit(`DFC_PF_PARSE_ERR);
-  localparam HV_L4_PARSED = flag_bit(INNER != 0 ? `DFC_PF_INNER_L4 : `DFC_PF_OUTER_L4);
+  localparam HV_PARSE_ERR = `DFC_PF_HV_BIT(`DFC_PF_PARSE_ERR);
+  localparam HV_L4_PARSED = `DFC_PF_HV_BIT(INNER != 0 ? `DFC_PF_INNER_L4 : `DFC_PF_OUTER_L4);
 
   reg                     valid_reg;
   reg                     upd_reg;
   reg  [  `DFC_WIN_W-1:0] data_reg;
   reg  [ `DFC_META_W-1:0] meta_reg;
   reg  [   `DFC_HV_W-1:0] hv_reg;
-  reg  [      KIND_W-1:0] kind_reg;
+  reg  [ `DFC_KIND_W-1:0] kind_reg;
   reg  [    OFFSET_W-1:0] offset_reg;
   reg  [             7:0] proto_reg;
 
   reg  [   `DFC_HV_W-1:0] hv_next;
-  reg  [      KIND_W-1:0] kind_next;
+  reg  [ `DFC_KIND_W-1:0] kind_next;
   reg  [    OFFSET_W-1:0] offset_next;
   reg  [             7:0] l4_type;
   reg  [       SUM_W-1:0] need;
@@ -154,15 +141,15 @@ module dfc_parse_l4 #(
     kind_next = s_kind;
     offset_next = s_offset;
 
-    if (s_kind == KIND_L4_OPAQUE || s_kind == KIND_EXT) begin
+    if (s_kind == `DFC_KIND_L4_OPAQUE || s_kind == `DFC_KIND_EXT) begin
       hv_next[HV_L4TYPE+:8] = `DFC_L4_OTHER;
-      kind_next = KIND_NONE;
-    end else if (s_kind == KIND_L4) begin
-      kind_next = KIND_NONE;
+      kind_next = `DFC_KIND_NONE;
+    end else if (s_kind == `DFC_KIND_L4) begin
+      kind_next = `DFC_KIND_NONE;
       if (!known) begin
         hv_next[HV_L4TYPE+:8] = `DFC_L4_OTHER;
         if (INNER == 0 && s_proto == PROTO_GRE) begin
-          kind_next = KIND_GRE;
+          kind_next = `DFC_KIND_GRE;
         end
       end else if (fits) begin
         hv_next[HV_L4TYPE+:8] = l4_type;
@@ -179,7 +166,7 @@ module dfc_parse_l4 #(
           hv_next[HV_ICMPCODE+:8] = head[8+:8];
         end
         if (INNER == 0 && l4_type == `DFC_L4_UDP) begin
-          kind_next   = KIND_UDP_PAYLOAD;
+          kind_next   = `DFC_KIND_UDP_PAYLOAD;
           offset_next = udp_end;
         end
       end else begin

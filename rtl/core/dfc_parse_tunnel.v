@@ -3,7 +3,6 @@
 `include "dfc_defs.vh"
 
 module dfc_parse_tunnel #(
-    parameter KIND_W   = 4,
     parameter OFFSET_W = 8
 ) (
     input  wire                   clk,
@@ -16,7 +15,7 @@ module dfc_parse_tunnel #(
     input  wire [ `DFC_WIN_W-1:0] s_data,
     input  wire [`DFC_META_W-1:0] s_meta,
     input  wire [  `DFC_HV_W-1:0] s_hv,
-    input  wire [     KIND_W-1:0] s_kind,
+    input  wire [`DFC_KIND_W-1:0] s_kind,
     input  wire [   OFFSET_W-1:0] s_offset,
     input  wire [            7:0] s_proto,
     output wire                   m_valid,
@@ -24,21 +23,12 @@ module dfc_parse_tunnel #(
     output wire [ `DFC_WIN_W-1:0] m_data,
     output wire [`DFC_META_W-1:0] m_meta,
     output wire [  `DFC_HV_W-1:0] m_hv,
-    output wire [     KIND_W-1:0] m_kind,
+    output wire [`DFC_KIND_W-1:0] m_kind,
     output wire [   OFFSET_W-1:0] m_offset,
     output wire [            7:0] m_proto,
     output wire [            7:0] m_tunnel_type,
     output wire [           31:0] m_tunnel_id
 );
-
-  localparam [KIND_W-1:0] KIND_NONE = 0;
-  localparam [KIND_W-1:0] KIND_ETH = 1;
-  localparam [KIND_W-1:0] KIND_IPV4 = 2;
-  localparam [KIND_W-1:0] KIND_IPV6 = 3;
-  localparam [KIND_W-1:0] KIND_IP_ANY = 4;
-  localparam [KIND_W-1:0] KIND_UDP_PAYLOAD = 8;
-  localparam [KIND_W-1:0] KIND_GRE = 9;
-  localparam [KIND_W-1:0] KIND_GTPU_EXT = 10;
 
   localparam [15:0] ETYPE_TEB = 16'h6558;
   localparam [15:0] ETYPE_IPV4 = 16'h0800;
@@ -57,30 +47,25 @@ module dfc_parse_tunnel #(
 
   localparam HV_DPORT = 8 * (`DFC_HV_OUTER + `DFC_L_DPORT);
 
-  function integer flag_bit;
-    input integer flag;
-    flag_bit = 8 * `DFC_HV_PFLAGS + 8 * (1 - flag / 8) + flag % 8;
-  endfunction
-
-  localparam HV_PARSE_ERR = flag_bit(`DFC_PF_PARSE_ERR);
+  localparam HV_PARSE_ERR = `DFC_PF_HV_BIT(`DFC_PF_PARSE_ERR);
 
   reg                     valid_reg;
   reg                     upd_reg;
   reg  [  `DFC_WIN_W-1:0] data_reg;
   reg  [ `DFC_META_W-1:0] meta_reg;
   reg  [   `DFC_HV_W-1:0] hv_reg;
-  reg  [      KIND_W-1:0] kind_reg;
+  reg  [ `DFC_KIND_W-1:0] kind_reg;
   reg  [    OFFSET_W-1:0] offset_reg;
   reg  [             7:0] proto_reg;
   reg  [             7:0] tunnel_type_reg;
   reg  [            31:0] tunnel_id_reg;
 
   reg  [   `DFC_HV_W-1:0] hv_next;
-  reg  [      KIND_W-1:0] kind_next;
+  reg  [ `DFC_KIND_W-1:0] kind_next;
   reg  [    OFFSET_W-1:0] offset_next;
   reg  [             7:0] tunnel_type_next;
   reg  [            31:0] tunnel_id_next;
-  reg  [      KIND_W-1:0] payload_kind;
+  reg  [ `DFC_KIND_W-1:0] payload_kind;
   reg  [       SUM_W-1:0] head_end;
   reg                     malformed;
 
@@ -107,20 +92,20 @@ module dfc_parse_tunnel #(
 
   // Match the outer UDP port
   wire [15:0] udp_port = {s_hv[HV_DPORT+:8], s_hv[HV_DPORT+8+:8]};
-  wire on_udp = s_kind == KIND_UDP_PAYLOAD;
+  wire on_udp = s_kind == `DFC_KIND_UDP_PAYLOAD;
   wire is_vxlan = on_udp && udp_port == vxlan_port;
   wire is_geneve = on_udp && !is_vxlan && udp_port == geneve_port;
   wire is_gtpu = on_udp && !is_vxlan && !is_geneve && udp_port == gtpu_port;
-  wire is_gre = s_kind == KIND_GRE;
+  wire is_gre = s_kind == `DFC_KIND_GRE;
 
   // Decode the protocol type of GENEVE and GRE
   wire [15:0] protocol_type = {head[8*2+:8], head[8*3+:8]};
   always @* begin
     case (protocol_type)
-      ETYPE_TEB:  payload_kind = KIND_ETH;
-      ETYPE_IPV4: payload_kind = KIND_IPV4;
-      ETYPE_IPV6: payload_kind = KIND_IPV6;
-      default:    payload_kind = KIND_NONE;
+      ETYPE_TEB:  payload_kind = `DFC_KIND_ETH;
+      ETYPE_IPV4: payload_kind = `DFC_KIND_IPV4;
+      ETYPE_IPV6: payload_kind = `DFC_KIND_IPV6;
+      default:    payload_kind = `DFC_KIND_NONE;
     endcase
   end
 
@@ -174,13 +159,13 @@ module dfc_parse_tunnel #(
     tunnel_id_next = 32'd0;
 
     if (on_udp || is_gre) begin
-      kind_next = KIND_NONE;
+      kind_next = `DFC_KIND_NONE;
       if ((is_gtpu || recognised) && !fits) begin
         hv_next[HV_PARSE_ERR] = 1'b1;
       end else if (is_vxlan) begin
         tunnel_type_next = `DFC_TUN_VXLAN;
         tunnel_id_next = {head[8*4+:24], 8'h00};
-        kind_next = KIND_ETH;
+        kind_next = `DFC_KIND_ETH;
       end else if (is_geneve) begin
         tunnel_type_next = `DFC_TUN_GENEVE;
         tunnel_id_next = {head[8*4+:24], 8'h00};
@@ -192,7 +177,7 @@ module dfc_parse_tunnel #(
       end else if (is_gtpu && gtpu_gpdu) begin
         tunnel_type_next = `DFC_TUN_GTPU;
         tunnel_id_next = head[8*4+:32];
-        kind_next = gtpu_ext ? KIND_GTPU_EXT : KIND_IP_ANY;
+        kind_next = gtpu_ext ? `DFC_KIND_GTPU_EXT : `DFC_KIND_IP_ANY;
       end
     end
   end

@@ -3,7 +3,6 @@
 `include "dfc_defs.vh"
 
 module dfc_parse_tunnel_ext #(
-    parameter KIND_W   = 4,
     parameter OFFSET_W = 8
 ) (
     input  wire                   clk,
@@ -13,7 +12,7 @@ module dfc_parse_tunnel_ext #(
     input  wire [ `DFC_WIN_W-1:0] s_data,
     input  wire [`DFC_META_W-1:0] s_meta,
     input  wire [  `DFC_HV_W-1:0] s_hv,
-    input  wire [     KIND_W-1:0] s_kind,
+    input  wire [`DFC_KIND_W-1:0] s_kind,
     input  wire [   OFFSET_W-1:0] s_offset,
     input  wire [            7:0] s_proto,
     input  wire [            7:0] s_tunnel_type,
@@ -23,39 +22,30 @@ module dfc_parse_tunnel_ext #(
     output wire [ `DFC_WIN_W-1:0] m_data,
     output wire [`DFC_META_W-1:0] m_meta,
     output wire [  `DFC_HV_W-1:0] m_hv,
-    output wire [     KIND_W-1:0] m_kind,
+    output wire [`DFC_KIND_W-1:0] m_kind,
     output wire [   OFFSET_W-1:0] m_offset,
     output wire [            7:0] m_proto
 );
-
-  localparam [KIND_W-1:0] KIND_NONE = 0;
-  localparam [KIND_W-1:0] KIND_IP_ANY = 4;
-  localparam [KIND_W-1:0] KIND_GTPU_EXT = 10;
 
   localparam SUM_W = 11;
 
   localparam HV_TUN_TYPE = 8 * `DFC_HV_TUN_TYPE;
   localparam HV_TUN_ID = 8 * `DFC_HV_TUN_ID;
 
-  function integer flag_bit;
-    input integer flag;
-    flag_bit = 8 * `DFC_HV_PFLAGS + 8 * (1 - flag / 8) + flag % 8;
-  endfunction
-
-  localparam HV_PARSE_ERR = flag_bit(`DFC_PF_PARSE_ERR);
-  localparam HV_TUNNEL = flag_bit(`DFC_PF_TUNNEL);
+  localparam HV_PARSE_ERR = `DFC_PF_HV_BIT(`DFC_PF_PARSE_ERR);
+  localparam HV_TUNNEL = `DFC_PF_HV_BIT(`DFC_PF_TUNNEL);
 
   reg                    valid_reg;
   reg                    upd_reg;
   reg  [ `DFC_WIN_W-1:0] data_reg;
   reg  [`DFC_META_W-1:0] meta_reg;
   reg  [  `DFC_HV_W-1:0] hv_reg;
-  reg  [     KIND_W-1:0] kind_reg;
+  reg  [`DFC_KIND_W-1:0] kind_reg;
   reg  [   OFFSET_W-1:0] offset_reg;
   reg  [            7:0] proto_reg;
 
   reg  [  `DFC_HV_W-1:0] hv_next;
-  reg  [     KIND_W-1:0] kind_next;
+  reg  [`DFC_KIND_W-1:0] kind_next;
   reg  [   OFFSET_W-1:0] offset_next;
   reg                    failed;
 
@@ -104,18 +94,18 @@ module dfc_parse_tunnel_ext #(
     offset_next = s_offset;
     failed = 1'b0;
 
-    if (s_kind == KIND_GTPU_EXT) begin
+    if (s_kind == `DFC_KIND_GTPU_EXT) begin
       if (first_next == 8'h00) begin
-        kind_next = KIND_IP_ANY;
+        kind_next = `DFC_KIND_IP_ANY;
       end else if (!second_fits) begin
         failed = 1'b1;
         hv_next[HV_PARSE_ERR] = 1'b1;
-        kind_next = KIND_NONE;
+        kind_next = `DFC_KIND_NONE;
       end else if (second_last == 8'h00) begin
-        kind_next   = KIND_IP_ANY;
+        kind_next   = `DFC_KIND_IP_ANY;
         offset_next = second_end[OFFSET_W-1:0];
       end else begin
-        kind_next = KIND_NONE;
+        kind_next = `DFC_KIND_NONE;
       end
     end
 

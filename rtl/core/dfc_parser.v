@@ -18,14 +18,8 @@ module dfc_parser (
     output wire [`DFC_META_W-1:0] out_meta
 );
 
-  localparam KIND_W = 4;
   localparam OFFSET_W = 8;
-  // Step kinds are local parameters repeated in every step module. A new
-  // code must be added to each of them with the same value.
-  localparam [KIND_W-1:0] KIND_ETH = 1;
-
-  localparam HV_FRAME_ERR = 8 * `DFC_HV_PFLAGS + 8 * (1 - `DFC_PF_FRAME_ERR / 8) +
-      `DFC_PF_FRAME_ERR % 8;
+  localparam HV_FRAME_ERR = `DFC_PF_HV_BIT(`DFC_PF_FRAME_ERR);
 
   // Step outputs
   wire                   outer_l2_valid;
@@ -33,7 +27,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] outer_l2_data;
   wire [`DFC_META_W-1:0] outer_l2_meta;
   wire [  `DFC_HV_W-1:0] outer_l2_hv;
-  wire [     KIND_W-1:0] outer_l2_kind;
+  wire [`DFC_KIND_W-1:0] outer_l2_kind;
   wire [   OFFSET_W-1:0] outer_l2_offset;
   wire [            7:0] outer_l2_proto;
 
@@ -42,7 +36,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] outer_ip_data;
   wire [`DFC_META_W-1:0] outer_ip_meta;
   wire [  `DFC_HV_W-1:0] outer_ip_hv;
-  wire [     KIND_W-1:0] outer_ip_kind;
+  wire [`DFC_KIND_W-1:0] outer_ip_kind;
   wire [   OFFSET_W-1:0] outer_ip_offset;
   wire [            7:0] outer_ip_proto;
 
@@ -51,7 +45,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] outer_ext1_data;
   wire [`DFC_META_W-1:0] outer_ext1_meta;
   wire [  `DFC_HV_W-1:0] outer_ext1_hv;
-  wire [     KIND_W-1:0] outer_ext1_kind;
+  wire [`DFC_KIND_W-1:0] outer_ext1_kind;
   wire [   OFFSET_W-1:0] outer_ext1_offset;
   wire [            7:0] outer_ext1_proto;
 
@@ -60,7 +54,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] outer_ext2_data;
   wire [`DFC_META_W-1:0] outer_ext2_meta;
   wire [  `DFC_HV_W-1:0] outer_ext2_hv;
-  wire [     KIND_W-1:0] outer_ext2_kind;
+  wire [`DFC_KIND_W-1:0] outer_ext2_kind;
   wire [   OFFSET_W-1:0] outer_ext2_offset;
   wire [            7:0] outer_ext2_proto;
 
@@ -69,7 +63,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] outer_l4_data;
   wire [`DFC_META_W-1:0] outer_l4_meta;
   wire [  `DFC_HV_W-1:0] outer_l4_hv;
-  wire [     KIND_W-1:0] outer_l4_kind;
+  wire [`DFC_KIND_W-1:0] outer_l4_kind;
   wire [   OFFSET_W-1:0] outer_l4_offset;
   wire [            7:0] outer_l4_proto;
 
@@ -78,7 +72,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] tunnel_data;
   wire [`DFC_META_W-1:0] tunnel_meta;
   wire [  `DFC_HV_W-1:0] tunnel_hv;
-  wire [     KIND_W-1:0] tunnel_kind;
+  wire [`DFC_KIND_W-1:0] tunnel_kind;
   wire [   OFFSET_W-1:0] tunnel_offset;
   wire [            7:0] tunnel_proto;
 
@@ -87,7 +81,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] tunnel_ext_data;
   wire [`DFC_META_W-1:0] tunnel_ext_meta;
   wire [  `DFC_HV_W-1:0] tunnel_ext_hv;
-  wire [     KIND_W-1:0] tunnel_ext_kind;
+  wire [`DFC_KIND_W-1:0] tunnel_ext_kind;
   wire [   OFFSET_W-1:0] tunnel_ext_offset;
   wire [            7:0] tunnel_ext_proto;
 
@@ -96,7 +90,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] inner_l2_data;
   wire [`DFC_META_W-1:0] inner_l2_meta;
   wire [  `DFC_HV_W-1:0] inner_l2_hv;
-  wire [     KIND_W-1:0] inner_l2_kind;
+  wire [`DFC_KIND_W-1:0] inner_l2_kind;
   wire [   OFFSET_W-1:0] inner_l2_offset;
   wire [            7:0] inner_l2_proto;
 
@@ -105,7 +99,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] inner_ip_data;
   wire [`DFC_META_W-1:0] inner_ip_meta;
   wire [  `DFC_HV_W-1:0] inner_ip_hv;
-  wire [     KIND_W-1:0] inner_ip_kind;
+  wire [`DFC_KIND_W-1:0] inner_ip_kind;
   wire [   OFFSET_W-1:0] inner_ip_offset;
   wire [            7:0] inner_ip_proto;
 
@@ -114,7 +108,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] inner_ext1_data;
   wire [`DFC_META_W-1:0] inner_ext1_meta;
   wire [  `DFC_HV_W-1:0] inner_ext1_hv;
-  wire [     KIND_W-1:0] inner_ext1_kind;
+  wire [`DFC_KIND_W-1:0] inner_ext1_kind;
   wire [   OFFSET_W-1:0] inner_ext1_offset;
   wire [            7:0] inner_ext1_proto;
 
@@ -123,7 +117,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] inner_ext2_data;
   wire [`DFC_META_W-1:0] inner_ext2_meta;
   wire [  `DFC_HV_W-1:0] inner_ext2_hv;
-  wire [     KIND_W-1:0] inner_ext2_kind;
+  wire [`DFC_KIND_W-1:0] inner_ext2_kind;
   wire [   OFFSET_W-1:0] inner_ext2_offset;
   wire [            7:0] inner_ext2_proto;
 
@@ -134,7 +128,7 @@ module dfc_parser (
   wire [ `DFC_WIN_W-1:0] inner_l4_data;
   wire [`DFC_META_W-1:0] inner_l4_meta;
   wire [  `DFC_HV_W-1:0] inner_l4_hv;
-  wire [     KIND_W-1:0] inner_l4_kind;
+  wire [`DFC_KIND_W-1:0] inner_l4_kind;
   wire [   OFFSET_W-1:0] inner_l4_offset;
   wire [            7:0] inner_l4_proto;
   // verilator lint_on UNUSEDSIGNAL
@@ -164,7 +158,6 @@ module dfc_parser (
   dfc_parse_l2 #(
       .BLOCK   (`DFC_HV_OUTER),
       .INNER   (0),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_outer_l2 (
       .clk     (clk),
@@ -174,7 +167,7 @@ module dfc_parser (
       .s_data  (window),
       .s_meta  (in_meta),
       .s_hv    (hv_start),
-      .s_kind  (KIND_ETH),
+      .s_kind  (`DFC_KIND_ETH),
       .s_offset({OFFSET_W{1'b0}}),
       .s_proto (8'h00),
       .m_valid (outer_l2_valid),
@@ -190,7 +183,6 @@ module dfc_parser (
   dfc_parse_ip #(
       .BLOCK   (`DFC_HV_OUTER),
       .INNER   (0),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_outer_ip (
       .clk     (clk),
@@ -215,7 +207,6 @@ module dfc_parser (
 
   dfc_parse_ext #(
       .BLOCK   (`DFC_HV_OUTER),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_outer_ext1 (
       .clk     (clk),
@@ -240,7 +231,6 @@ module dfc_parser (
 
   dfc_parse_ext #(
       .BLOCK   (`DFC_HV_OUTER),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_outer_ext2 (
       .clk     (clk),
@@ -266,7 +256,6 @@ module dfc_parser (
   dfc_parse_l4 #(
       .BLOCK   (`DFC_HV_OUTER),
       .INNER   (0),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_outer_l4 (
       .clk     (clk),
@@ -291,7 +280,6 @@ module dfc_parser (
 
   // Tunnel
   dfc_parse_tunnel #(
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_tunnel (
       .clk          (clk),
@@ -320,7 +308,6 @@ module dfc_parser (
   );
 
   dfc_parse_tunnel_ext #(
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_tunnel_ext (
       .clk          (clk),
@@ -349,7 +336,6 @@ module dfc_parser (
   dfc_parse_l2 #(
       .BLOCK   (`DFC_HV_INNER),
       .INNER   (1),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_inner_l2 (
       .clk     (clk),
@@ -375,7 +361,6 @@ module dfc_parser (
   dfc_parse_ip #(
       .BLOCK   (`DFC_HV_INNER),
       .INNER   (1),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_inner_ip (
       .clk     (clk),
@@ -400,7 +385,6 @@ module dfc_parser (
 
   dfc_parse_ext #(
       .BLOCK   (`DFC_HV_INNER),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_inner_ext1 (
       .clk     (clk),
@@ -425,7 +409,6 @@ module dfc_parser (
 
   dfc_parse_ext #(
       .BLOCK   (`DFC_HV_INNER),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_inner_ext2 (
       .clk     (clk),
@@ -451,7 +434,6 @@ module dfc_parser (
   dfc_parse_l4 #(
       .BLOCK   (`DFC_HV_INNER),
       .INNER   (1),
-      .KIND_W  (KIND_W),
       .OFFSET_W(OFFSET_W)
   ) u_inner_l4 (
       .clk     (clk),

@@ -42,7 +42,7 @@ module dfc_rss (
 
   // Contexts, keys and hash types
   localparam CONTEXTS = 64;
-  localparam CONTEXT_W = 6;
+  localparam CONTEXT_W = `DFC_UPD_RSS_CONTEXT_W;
   localparam KEY_BYTES = 40;
   localparam KEY_W = 8 * KEY_BYTES;
   localparam TYPE_W = 4;
@@ -55,7 +55,7 @@ module dfc_rss (
   localparam QUEUE_W = `DFC_ACT_QUEUE_W;
   localparam GROUP_ENTRIES = 16;
   localparam ENTRY_SEL_W = 4;
-  localparam GROUP_SEL_W = 3;
+  localparam GROUP_SEL_W = `DFC_UPD_RSS_GROUP_W;
   localparam TABLE_W = GROUP_ENTRIES * QUEUE_W;
   localparam TABLE_ADDR_W = CONTEXT_W + GROUP_SEL_W;
   localparam TABLE_DEPTH = 1 << TABLE_ADDR_W;
@@ -72,7 +72,7 @@ module dfc_rss (
   localparam TUPLE_W = V6_ADDR_W + PORTS_W;
   localparam HASH_KEY_W = TUPLE_W + HASH_W - 1;
   localparam LAYER_BYTES = `DFC_HV_BLOCK_BYTES;
-  localparam TUNNEL_BIT = 8 * (`DFC_HV_PFLAGS + 1 - `DFC_PF_TUNNEL / 8) + `DFC_PF_TUNNEL % 8;
+  localparam TUNNEL_BIT = `DFC_PF_HV_BIT(`DFC_PF_TUNNEL);
 
   // Update request
   reg                         key_write_reg;
@@ -154,9 +154,9 @@ module dfc_rss (
   // slot is 16 cycles away, so nothing overwrites them in the meantime.
   always @(posedge clk) begin
     if (upd_ready) begin
-      req_context_reg <= upd_addr[CONTEXT_W-1:0];
-      req_group_reg   <= upd_addr[CONTEXT_W+:GROUP_SEL_W];
-      req_data_reg    <= upd_data[KEY_W-1:0];
+      req_context_reg <= upd_addr[`DFC_UPD_RSS_CONTEXT+:CONTEXT_W];
+      req_group_reg   <= upd_addr[`DFC_UPD_RSS_GROUP+:GROUP_SEL_W];
+      req_data_reg    <= upd_data[`DFC_UPD_RSS_KEY+:KEY_W];
     end
   end
 
@@ -172,7 +172,7 @@ module dfc_rss (
         hash_type_reg[index] <= {TYPE_W{1'b0}};
       end
     end else if (upd_ready && (upd_op == `DFC_UOP_RSS_KEY)) begin
-      hash_type_reg[upd_addr[CONTEXT_W-1:0]] <= upd_data[KEY_W+:TYPE_W];
+      hash_type_reg[upd_addr[`DFC_UPD_RSS_CONTEXT+:CONTEXT_W]] <= upd_data[`DFC_UPD_RSS_TYPE+:TYPE_W];
     end
   end
 
@@ -286,7 +286,7 @@ module dfc_rss (
       .en   (lookup_reg[TABLE_STAGE] || table_write),
       .we   (table_write),
       .addr (table_write ? req_table_addr : lookup_table_addr),
-      .wdata(req_data_reg[TABLE_W-1:0]),
+      .wdata(req_data_reg[`DFC_UPD_RSS_QUEUES+:TABLE_W]),
       .wmask({TABLE_W{1'b1}}),
       .rdata(table_rdata)
   );

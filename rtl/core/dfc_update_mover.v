@@ -31,11 +31,11 @@ module dfc_update_mover (
   localparam ENTRY_W = `DFC_EXE_W;
   localparam BKT_W = `DFC_EX_ALT_W;
   localparam WORD_W = WAYS * ENTRY_W;
-  localparam NODES = 64;
-  localparam NODE_W = 6;
+  localparam NODES = `DFC_MOVER_NODES;
+  localparam NODE_W = $clog2(NODES);
   localparam COUNT_W = NODE_W + 1;
   localparam DEPTH_W = 4;
-  localparam [DEPTH_W-1:0] MAX_MOVES = 4'd8;
+  localparam [DEPTH_W-1:0] MAX_MOVES = `DFC_MOVER_MOVES;
   localparam [COUNT_W-1:0] ROOTS = 7'd2;
   localparam [COUNT_W-1:0] NODE_LIMIT = NODES[COUNT_W-1:0];
 

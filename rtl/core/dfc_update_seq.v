@@ -98,15 +98,6 @@ module dfc_update_seq #(
   localparam [3:0] S_COMPLETE = 4'd13;
   localparam [3:0] S_READ = 4'd14;
 
-  // Fields of the counter, meter and RSS requests
-  localparam REQ_CNT_CLEAR = 0;
-  localparam REQ_CNT_BANK = 12;
-  localparam REQ_MTR_AWARE = 128;
-  localparam REQ_MTR_DROP = 129;
-  localparam REQ_MTR_ENABLE = 130;
-  localparam REQ_RSS_TYPE = 320;
-  localparam REQ_RSS_GROUP = 6;
-
   localparam [1:0] E_IDLE = 2'd0;
   localparam [1:0] E_QUERY = 2'd1;
   localparam [1:0] E_CHECK = 2'd2;
@@ -500,22 +491,23 @@ module dfc_update_seq #(
           req_target = `DFC_TGT_COMPRESS;
           req_stage = 2'd0;
           req_op = is_write ? `DFC_UOP_LPM_WRITE : `DFC_UOP_LPM_VIS;
-          req_addr[8:5] = arg_table;
-          req_addr[4:0] = arg_lpm_entry;
+          req_addr[`DFC_UPD_LPM_TABLE+:`DFC_UPD_LPM_TABLE_W] = arg_table;
+          req_addr[`DFC_UPD_LPM_ENTRY+:`DFC_UPD_LPM_ENTRY_W] = arg_lpm_entry;
           req_vis_val = is_write ? shadow_onehot : 2'b00;
-          req_data[127:0] = small_beat0[223:96];
-          req_data[135:128] = small_beat0[87:80];
-          req_data[143:136] = small_beat0[95:88];
+          req_data[`DFC_UPD_LPM_VALUE+:`DFC_UPD_LPM_VALUE_W] = small_beat0[223:96];
+          req_data[`DFC_UPD_LPM_LENGTH+:`DFC_UPD_LPM_LENGTH_W] = small_beat0[87:80];
+          req_data[`DFC_UPD_LPM_CLASS+:`DFC_UPD_CLASS_W] = small_beat0[95:88];
         end
         `DFC_OP_RNG_WRITE, `DFC_OP_RNG_DELETE: begin
           req_target = `DFC_TGT_COMPRESS;
           req_stage = 2'd0;
           req_op = is_write ? `DFC_UOP_RNG_WRITE : `DFC_UOP_RNG_VIS;
-          req_addr[4] = arg_field;
-          req_addr[3:0] = arg_rng_entry;
+          req_addr[`DFC_UPD_RNG_FIELD] = arg_field;
+          req_addr[`DFC_UPD_RNG_ENTRY+:`DFC_UPD_RNG_ENTRY_W] = arg_rng_entry;
           req_vis_val = is_write ? shadow_onehot : 2'b00;
-          req_data[31:0] = small_beat0[127:96];
-          req_data[39:32] = small_beat0[87:80];
+          req_data[`DFC_UPD_RNG_LOW+:`DFC_UPD_RNG_BOUND_W] = small_beat0[111:96];
+          req_data[`DFC_UPD_RNG_HIGH+:`DFC_UPD_RNG_BOUND_W] = small_beat0[127:112];
+          req_data[`DFC_UPD_RNG_CLASS+:`DFC_UPD_CLASS_W] = small_beat0[87:80];
         end
         `DFC_OP_WC_DELETE: begin
           req_addr[8:4] = arg_segment;
@@ -527,38 +519,41 @@ module dfc_update_seq #(
           req_op = `DFC_UOP_CNT_READ;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[REQ_CNT_BANK+:2] = small_beat0[65:64];
-          req_addr[11:0] = small_beat0[83:72];
-          req_data[REQ_CNT_CLEAR] = small_beat0[88];
+          req_addr[`DFC_UPD_CNT_BANK+:`DFC_UPD_CNT_BANK_W] = small_beat0[65:64];
+          req_addr[`DFC_UPD_CNT_INDEX+:`DFC_UPD_CNT_INDEX_W] = small_beat0[83:72];
+          req_data[`DFC_UPD_CNT_CLEAR] = small_beat0[88];
         end
         `DFC_OP_MTR_CONFIG: begin
           req_target = `DFC_TGT_CNTMTR;
           req_op = `DFC_UOP_MTR_WRITE;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[9:0] = small_beat0[73:64];
-          req_data[127:0] = small_ext[127:0];
-          req_data[REQ_MTR_AWARE] = small_beat0[80];
-          req_data[REQ_MTR_DROP] = small_beat0[81];
-          req_data[REQ_MTR_ENABLE] = small_beat0[82];
+          req_addr[`DFC_UPD_MTR_METER+:`DFC_UPD_MTR_METER_W] = small_beat0[73:64];
+          req_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W] = small_ext[31:0];
+          req_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W] = small_ext[63:32];
+          req_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W] = small_ext[95:64];
+          req_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W] = small_ext[127:96];
+          req_data[`DFC_UPD_MTR_AWARE] = small_beat0[80];
+          req_data[`DFC_UPD_MTR_DROP] = small_beat0[81];
+          req_data[`DFC_UPD_MTR_ENABLE] = small_beat0[82];
         end
         `DFC_OP_RSS_KEY: begin
           req_target = `DFC_TGT_RSS;
           req_op = `DFC_UOP_RSS_KEY;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[5:0] = small_beat0[69:64];
-          req_data[REQ_RSS_TYPE-1:0] = small_ext[REQ_RSS_TYPE-1:0];
-          req_data[REQ_RSS_TYPE+:8] = small_beat0[79:72];
+          req_addr[`DFC_UPD_RSS_CONTEXT+:`DFC_UPD_RSS_CONTEXT_W] = small_beat0[69:64];
+          req_data[`DFC_UPD_RSS_KEY+:`DFC_UPD_RSS_KEY_W] = small_ext[319:0];
+          req_data[`DFC_UPD_RSS_TYPE+:`DFC_UPD_RSS_TYPE_W] = small_beat0[79:72];
         end
         `DFC_OP_RSS_TABLE: begin
           req_target = `DFC_TGT_RSS;
           req_op = `DFC_UOP_RSS_TABLE;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[5:0] = small_beat0[69:64];
-          req_addr[REQ_RSS_GROUP+:3] = small_beat0[78:76];
-          req_data[191:0] = small_ext[191:0];
+          req_addr[`DFC_UPD_RSS_CONTEXT+:`DFC_UPD_RSS_CONTEXT_W] = small_beat0[69:64];
+          req_addr[`DFC_UPD_RSS_GROUP+:`DFC_UPD_RSS_GROUP_W] = small_beat0[78:76];
+          req_data[`DFC_UPD_RSS_QUEUES+:`DFC_UPD_RSS_QUEUES_W] = small_ext[191:0];
         end
         default: begin
           req_op = `DFC_UOP_WC_SEGSWAP;

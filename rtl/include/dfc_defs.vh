@@ -26,7 +26,7 @@
 `define DFC_SLOT_UPD_A     5'd15
 `define DFC_SLOT_UPD_B     5'd31
 // Port that owns lookup position P (P not an update slot)
-`define DFC_SLOT_PORT(P)   (((P) < 5'd15) ? (P[0]) : ~(P[0]))
+`define DFC_SLOT_PORT(P)   (((P) < 5'd15) ? (((P) & 5'd1) != 5'd0) : (((P) & 5'd1) == 5'd0))
 
 // Unit latencies (cycles from unit input to unit output)
 `define DFC_ING_LAT        1
@@ -114,6 +114,20 @@
 `define DFC_TUN_GRE         8'd3
 `define DFC_TUN_GTPU        8'd4
 
+// Parser step kinds
+`define DFC_KIND_W          4
+`define DFC_KIND_NONE       4'd0
+`define DFC_KIND_ETH        4'd1
+`define DFC_KIND_IPV4       4'd2
+`define DFC_KIND_IPV6       4'd3
+`define DFC_KIND_IP_ANY     4'd4
+`define DFC_KIND_EXT        4'd5
+`define DFC_KIND_L4         4'd6
+`define DFC_KIND_L4_OPAQUE  4'd7
+`define DFC_KIND_UDP_PAYLOAD 4'd8
+`define DFC_KIND_GRE        4'd9
+`define DFC_KIND_GTPU_EXT   4'd10
+
 // Parse flags (16 bits at DFC_HV_PFLAGS, bit numbers of the 16-bit field)
 `define DFC_PF_PARSE_ERR    0
 `define DFC_PF_FRAME_ERR    1
@@ -124,6 +138,8 @@
 `define DFC_PF_OUTER_L4     6
 `define DFC_PF_INNER_L4     7
 `define DFC_PF_OUTER_L3     8
+// Header vector bit of parse flag F, the field being stored high byte first
+`define DFC_PF_HV_BIT(F)    (8 * (`DFC_HV_PFLAGS + 1 - (F) / 8) + (F) % 8)
 
 // Tunnel UDP ports after reset
 `define DFC_VXLAN_PORT      16'd4789
@@ -376,6 +392,68 @@
 // Update ops: rss
 `define DFC_UOP_RSS_KEY     4'd0
 `define DFC_UOP_RSS_TABLE   4'd1
+
+// Update fields: compress LPM
+`define DFC_UPD_LPM_ENTRY   0
+`define DFC_UPD_LPM_ENTRY_W 5
+`define DFC_UPD_LPM_TABLE   5
+`define DFC_UPD_LPM_TABLE_W 4
+`define DFC_UPD_LPM_VALUE   0
+`define DFC_UPD_LPM_VALUE_W 128
+`define DFC_UPD_LPM_LENGTH  128
+`define DFC_UPD_LPM_LENGTH_W 8
+`define DFC_UPD_LPM_CLASS   136
+`define DFC_UPD_CLASS_W     8
+`define DFC_UPD_LPM_DATA_W  144
+// Update fields: compress range
+`define DFC_UPD_RNG_ENTRY   0
+`define DFC_UPD_RNG_ENTRY_W 4
+`define DFC_UPD_RNG_FIELD   4
+`define DFC_UPD_RNG_LOW     0
+`define DFC_UPD_RNG_HIGH    16
+`define DFC_UPD_RNG_BOUND_W 16
+`define DFC_UPD_RNG_CLASS   32
+// Update fields: counter read
+`define DFC_UPD_CNT_INDEX   0
+`define DFC_UPD_CNT_INDEX_W 12
+`define DFC_UPD_CNT_BANK    12
+`define DFC_UPD_CNT_BANK_W  2
+`define DFC_UPD_CNT_CLEAR   0
+`define DFC_UPD_CNT_PACKETS 0
+`define DFC_UPD_CNT_BYTES   64
+// Update fields: meter write
+`define DFC_UPD_MTR_METER   0
+`define DFC_UPD_MTR_METER_W 10
+`define DFC_UPD_MTR_CIR     0
+`define DFC_UPD_MTR_PIR     32
+`define DFC_UPD_MTR_CBS     64
+`define DFC_UPD_MTR_PBS     96
+`define DFC_UPD_MTR_AWARE   128
+`define DFC_UPD_MTR_DROP    129
+`define DFC_UPD_MTR_ENABLE  130
+// Update fields: RSS
+`define DFC_UPD_RSS_CONTEXT 0
+`define DFC_UPD_RSS_CONTEXT_W 6
+`define DFC_UPD_RSS_GROUP   6
+`define DFC_UPD_RSS_GROUP_W 3
+`define DFC_UPD_RSS_KEY     0
+`define DFC_UPD_RSS_KEY_W   320
+`define DFC_UPD_RSS_TYPE    320
+`define DFC_UPD_RSS_TYPE_W  8
+`define DFC_UPD_RSS_QUEUES  0
+`define DFC_UPD_RSS_QUEUES_W 192
+
+// Meter arithmetic (rates in bytes per ns with fraction bits, bursts in bytes)
+`define DFC_MTR_RATE_W      32
+`define DFC_MTR_BURST_W     32
+`define DFC_MTR_FRAC_W      24
+`define DFC_MTR_TOKEN_W     (`DFC_MTR_BURST_W + `DFC_MTR_FRAC_W)
+`define DFC_MTR_ELAPSED_W   40
+`define DFC_MTR_SKEW_NS     1000
+
+// Cuckoo mover limits
+`define DFC_MOVER_NODES     64
+`define DFC_MOVER_MOVES     8
 
 // Exact search response fields
 `define DFC_EXR_HIT         0
