@@ -51,6 +51,13 @@ Weaknesses
 * A write-1-to-clear of an interrupt status bit in the same cycle as the
   hardware sets it is not tested at the top level, because that cycle cannot
   be chosen from the ports.
+* Meters cannot be read by a command, so the length tests read each meter
+  back only through the colors of 128-byte frames sent at the end. A token
+  difference smaller than one such frame can go unseen.
+* The reference model tries every order of the held meter charges taken
+  before one header only when they number five or fewer. Beyond that it takes
+  them in the order of their earliest placement. The tests do not reach six,
+  because each port holds at most one update.
 
 Failing tests
 -------------
@@ -59,3 +66,10 @@ Failing tests
   Twelve 1,514-byte frames whose IPv4 total length says 46 count 720 bytes
   instead of 18,168, and stay green where the reference meter turns them
   yellow and red.
+* test: length_limits fails because the correction at ``tlast`` is not built.
+  Frames longer than the window are counted with their estimated length.
+* test: length_line_rate fails because the correction at ``tlast`` is not
+  built. Counter reads and colors differ from the true-length model from the
+  first round.
+* test: length_reset fails because the correction at ``tlast`` is not built.
+  The instance that is not reset counts its 9,000-byte frames as 60 bytes.

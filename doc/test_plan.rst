@@ -87,6 +87,17 @@ rss               RSS contexts, hash types, inner and outer tuples and the
                   indirection tables.
 length_true       Frames longer than the window whose IP length understates
                   them must be counted and charged their true length.
+length_limits     Frames of 128 and 129 bytes of every length kind, non-IP and
+                  9,000-byte frames, frames saturated at 16,383 bytes, error
+                  flags after the window, long frames on both ports at once,
+                  and a sweep of the tlast across the 11-cycle lead, each meter
+                  and counter read back at the end.
+length_line_rate  Long frames of random length and length kind back to back at
+                  line rate on one counter and one meter whose colors change,
+                  with counter reads while updates are held.
+length_reset      Each instance reset while two updates are held, with tlast
+                  in and after the reset, a long frame in the first cycle after
+                  it, counters read 0, and long frames again.
 ================  ===============================================================
 
 Formal proofs

@@ -11,6 +11,9 @@ namespace {
 
 const uint64_t kOpen = ~uint64_t(0);
 const size_t kDoubtfulLimit = 12;
+const size_t kChargesInDoubt = 8;
+const size_t kBranchLimit = 256;
+const size_t kOrderedLimit = 5;
 
 uint64_t add_capped(uint64_t tokens, uint32_t rate, uint64_t elapsed, uint32_t burst) {
   const unsigned __int128 sum =
@@ -140,7 +143,8 @@ void PostModel::reset(uint64_t cycle, int latency) {
   counters_.clear();
   rss_.assign(kRssContexts, RssContext());
   meter_cfg_.assign(kMeters, MeterConfig());
-  meter_state_.assign(kMeters, MeterState());
+  meters_.assign(kMeters, std::vector<MeterBranch>(1));
+  clipped_.clear();
   ended_.clear();
   held_.clear();
   for (uint32_t& d : dscp_color) d = 0;
@@ -230,10 +234,11 @@ void PostModel::fold(uint64_t issue) {
     cfg.pir = static_cast<uint32_t>(w.beats[1].get(32, 32));
     cfg.cbs = static_cast<uint32_t>(w.beats[1].get(64, 32));
     cfg.pbs = static_cast<uint32_t>(w.beats[1].get(96, 32));
-    MeterState& st = meter_state_[m];
-    st.tc = static_cast<uint64_t>(cfg.cbs) << kTokenFraction;
-    st.tp = static_cast<uint64_t>(cfg.pbs) << kTokenFraction;
-    st.time = w.time_ns;
+    MeterBranch fresh;
+    fresh.state.tc = static_cast<uint64_t>(cfg.cbs) << kTokenFraction;
+    fresh.state.tp = static_cast<uint64_t>(cfg.pbs) << kTokenFraction;
+    fresh.state.time = w.time_ns;
+    configure_branches(m, fresh, w.low, w.high);
   }
 }
 
@@ -247,7 +252,7 @@ int PostModel::pre_color(const Hv& hv) const {
 
 std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostRequest& req,
                                              const Hv& hv, uint64_t issue, uint64_t ts,
-                                             std::string* error) {
+                                             const FrameLength& frame, std::string* error) {
   fold(issue);
 
   // RSS contexts the header may see: the settled one, then each write still in doubt
@@ -273,67 +278,198 @@ std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostReque
     }
   }
 
-  // Meter color, the same whichever RSS state applies
-  PostOutcome meter;
-  int color = DEF_COLOR_NONE;
-  if (req.mtr_v && meter_cfg_[req.mtr].enable) {
-    const int length = static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
-    meter.meter = req.mtr;
-    meter.state = meter_state_[req.mtr];
-    color = meter_packet(meter_cfg_[req.mtr], meter.state, ts, length, pre_color(hv));
+  // Meter colors, each with the meter states that give it
+  std::map<int, std::vector<MeterBranch>> by_color;
+  const bool metered = req.mtr_v && meter_cfg_[req.mtr].enable;
+  if (metered) {
+    int length = static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
+    if (known_length(frame, issue)) length = std::min(frame.bytes, kLengthLimit);
+    meter_colors(req.mtr, issue, ts, length, pre_color(hv), &by_color, error);
+  } else {
+    by_color[DEF_COLOR_NONE];
   }
-  const bool drop = color == DEF_COLOR_RED && meter_cfg_[req.mtr].drop_red;
 
   std::vector<PostOutcome> out;
-  const size_t options = rss ? seen.size() : 1;
-  for (size_t k = 0; k < options; ++k) {
-    PostOutcome o = meter;
-    o.result = base;
-    o.result.color = color;
-    if (rss) {
-      const RssContext& ctx = seen[k];
-      const std::vector<uint8_t> tuple = rss_tuple(hv, ctx.hash_type);
-      const uint32_t hash = toeplitz(ctx.key, tuple);
-      o.result.rss_v = !tuple.empty();
-      o.result.rss_hash = tuple.empty() ? 0 : hash;
-      o.result.queue = ctx.queue[hash % kRssEntries];
+  for (auto& entry : by_color) {
+    const int color = entry.first;
+    const bool drop = metered && color == DEF_COLOR_RED && meter_cfg_[req.mtr].drop_red;
+    const size_t options = rss ? seen.size() : 1;
+    for (size_t k = 0; k < options; ++k) {
+      PostOutcome o;
+      o.meter = metered ? req.mtr : -1;
+      o.branches = entry.second;
+      o.result = base;
+      o.result.color = color;
+      if (rss) {
+        const RssContext& ctx = seen[k];
+        const std::vector<uint8_t> tuple = rss_tuple(hv, ctx.hash_type);
+        const uint32_t hash = toeplitz(ctx.key, tuple);
+        o.result.rss_v = !tuple.empty();
+        o.result.rss_hash = tuple.empty() ? 0 : hash;
+        o.result.queue = ctx.queue[hash % kRssEntries];
+      }
+      if (drop) {
+        o.result.fate = DEF_RFATE_DROP;
+        o.result.queue = 0;
+        o.result.rss_v = false;
+        o.result.rss_hash = 0;
+      }
+      out.push_back(o);
     }
-    if (drop) {
-      o.result.fate = DEF_RFATE_DROP;
-      o.result.queue = 0;
-      o.result.rss_v = false;
-      o.result.rss_hash = 0;
-    }
-    out.push_back(o);
   }
   return out;
+}
+
+// A frame longer than the window is known at lookup when its tlast came D cycles before the result
+bool PostModel::known_length(const FrameLength& frame, uint64_t issue) const {
+  if (frame.ended) return true;
+  auto it = ended_.find(frame.frame_id);
+  return it != ended_.end() && it->second + kTrueLengthLead <= issue + latency_;
+}
+
+// A charge placed after the configuration's update slot is taken by the new buckets, and one
+// placed before it is lost with the old ones
+void PostModel::configure_branches(int meter, const MeterBranch& fresh, uint64_t low,
+                                   uint64_t high) {
+  std::vector<MeterBranch> out;
+  for (const MeterBranch& branch : meters_[meter]) {
+    std::vector<MeterCharge> kept;
+    std::vector<MeterCharge> doubtful;
+    for (const MeterCharge& c : branch.waiting) {
+      if (c.first > high)
+        kept.push_back(c);
+      else if (c.first + kHeldSpread >= low)
+        doubtful.push_back(c);
+    }
+    doubtful.resize(std::min(doubtful.size(), kChargesInDoubt));
+    for (uint64_t subset = 0; subset < (uint64_t(1) << doubtful.size()); ++subset) {
+      MeterBranch next = fresh;
+      next.waiting = kept;
+      for (size_t k = 0; k < doubtful.size(); ++k)
+        if ((subset >> k) & 1) next.waiting.push_back(doubtful[k]);
+      std::sort(next.waiting.begin(), next.waiting.end(),
+                [](const MeterCharge& x, const MeterCharge& y) { return x.first < y.first; });
+      bool known = false;
+      for (const MeterBranch& b : out) {
+        bool same = b.waiting.size() == next.waiting.size();
+        for (size_t k = 0; same && k < b.waiting.size(); ++k)
+          same = b.waiting[k].frame_id == next.waiting[k].frame_id;
+        known = known || same;
+      }
+      if (!known) out.push_back(next);
+    }
+  }
+  meters_[meter] = out;
+}
+
+// Color one header in every meter state in doubt. A charge placed wholly before the header's
+// acceptance has been taken, one placed wholly after it has not, and any set of the others may
+// have been taken.
+void PostModel::meter_colors(int meter, uint64_t issue, uint64_t ts, int length, int pre,
+                             std::map<int, std::vector<MeterBranch>>* by_color,
+                             std::string* error) {
+  const MeterConfig& cfg = meter_cfg_[meter];
+  size_t branches = 0;
+  for (const MeterBranch& branch : meters_[meter]) {
+    std::vector<MeterCharge> forced;
+    std::vector<MeterCharge> doubtful;
+    std::vector<MeterCharge> later;
+    for (const MeterCharge& c : branch.waiting) {
+      if (c.first + kHeldSpread < issue)
+        forced.push_back(c);
+      else if (c.first <= issue)
+        doubtful.push_back(c);
+      else
+        later.push_back(c);
+    }
+    if (doubtful.size() > kChargesInDoubt) {
+      char msg[120];
+      std::snprintf(msg, sizeof msg, "meter %d has %zu length charges in doubt, too many to check",
+                    meter, doubtful.size());
+      *error = msg;
+      doubtful.resize(kChargesInDoubt);
+    }
+
+    // Take the forced charges and each set of the doubtful ones, in every order their
+    // placements allow, because a clipped bucket makes the order matter
+    for (uint64_t subset = 0; subset < (uint64_t(1) << doubtful.size()); ++subset) {
+      std::vector<MeterCharge> taken = forced;
+      std::vector<MeterCharge> left = later;
+      for (size_t k = 0; k < doubtful.size(); ++k)
+        ((subset >> k) & 1 ? taken : left).push_back(doubtful[k]);
+      std::sort(left.begin(), left.end(),
+                [](const MeterCharge& x, const MeterCharge& y) { return x.first < y.first; });
+      std::vector<size_t> order(taken.size());
+      for (size_t k = 0; k < order.size(); ++k) order[k] = k;
+      do {
+        bool allowed = true;
+        for (size_t i = 0; i < order.size() && allowed; ++i)
+          for (size_t j = i + 1; j < order.size() && allowed; ++j)
+            allowed = taken[order[j]].first + kHeldSpread >= taken[order[i]].first;
+        if (!allowed) continue;
+        MeterBranch next;
+        next.state = branch.state;
+        next.waiting = left;
+        for (size_t k : order) take_charge(meter, next.state, taken[k]);
+        const int color = meter_packet(cfg, next.state, ts, length, pre);
+        std::vector<MeterBranch>& list = (*by_color)[color];
+        bool known = false;
+        for (const MeterBranch& b : list) {
+          bool same = b.state.tc == next.state.tc && b.state.tp == next.state.tp &&
+                      b.state.time == next.state.time && b.waiting.size() == next.waiting.size();
+          for (size_t k = 0; same && k < b.waiting.size(); ++k)
+            same = b.waiting[k].frame_id == next.waiting[k].frame_id;
+          if (same) {
+            known = true;
+            break;
+          }
+        }
+        if (!known) {
+          list.push_back(next);
+          ++branches;
+        }
+      } while (taken.size() <= kOrderedLimit && std::next_permutation(order.begin(), order.end()));
+    }
+  }
+  most_branches = std::max(most_branches, branches);
+  if (branches > kBranchLimit) {
+    char msg[120];
+    std::snprintf(msg, sizeof msg, "meter %d has %zu states in doubt, too many to follow", meter,
+                  branches);
+    *error = msg;
+  }
 }
 
 void PostModel::apply(const PostOutcome& o, const PostRequest& req, const Hv& hv,
                       uint64_t issue, const FrameLength& frame) {
   if (o.meter >= 0) {
-    meter_state_[o.meter] = o.state;
+    meters_[o.meter] = o.branches;
     ++metered;
     ++colors[o.result.color];
     if (o.result.color == DEF_COLOR_RED && meter_cfg_[o.meter].drop_red) ++meter_drops;
   }
   if (o.result.rss_v) ++rss_hashed;
 
-  // Count a frame that ended in the window now, and hold a longer one to its tlast
-  Held h;
-  h.req = req;
-  h.issue = issue;
-  h.bytes = frame.bytes;
-  h.meter = o.meter;
-  h.color = o.result.color;
-  h.difference = frame.ended ? 0 : frame.bytes - static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
+  // Count a frame known at lookup now, and hold a longer one to its tlast
+  const int bytes = std::min(frame.bytes, kLengthLimit);
   auto ended = ended_.find(frame.frame_id);
-  if (frame.ended) {
-    release(h, issue);
-  } else if (ended != ended_.end()) {
-    release(h, ended->second);
+  if (known_length(frame, issue)) {
+    if (!frame.ended) ++known_at_lookup;
+    count(req, bytes, issue, issue);
   } else {
-    held_[frame.frame_id] = h;
+    Held h;
+    h.req = req;
+    h.result = issue + latency_;
+    h.bytes = bytes;
+    h.meter = o.meter;
+    h.color = o.result.color;
+    h.difference = bytes - static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
+    if (o.meter >= 0 || req.cnt_v[0] || req.cnt_v[1] || req.cnt_v[2] || req.cnt_v[3])
+      ++held_updates;
+    if (ended != ended_.end())
+      release(frame.frame_id, h, ended->second);
+    else
+      held_[frame.frame_id] = h;
   }
   if (ended != ended_.end()) ended_.erase(ended);
 }
@@ -346,39 +482,47 @@ void PostModel::frame_ended(int frame_id, uint64_t cycle) {
   }
   const Held h = it->second;
   held_.erase(it);
-  release(h, cycle);
+  release(frame_id, h, cycle);
 }
 
-// A frame that ended before its header reached the post section is counted in slot order.
-// A later tlast puts the update at some point up to L cycles after it, so reads in between
-// may or may not include it.
-void PostModel::release(const Held& h, uint64_t end_cycle) {
-  const uint64_t post_start = h.issue + latency_ - DEF_POST_LAT - DEF_RESULT_LAT;
-  const uint64_t settled = end_cycle < post_start ? h.issue : end_cycle + latency_;
+void PostModel::count(const PostRequest& req, int bytes, uint64_t earliest, uint64_t settled) {
   for (int b = 0; b < 4; ++b)
-    if (h.req.cnt_v[b])
-      counters_[b * kCounters + h.req.cnt[b]].hits.push_back({h.issue, settled, h.bytes, false});
-  if (h.meter >= 0 && h.difference != 0) charge_difference(h.meter, h.color, h.difference);
+    if (req.cnt_v[b])
+      counters_[b * kCounters + req.cnt[b]].hits.push_back({earliest, settled, bytes, false});
+}
+
+// A read or header accepted from A to A + 5 may or may not see a held update
+void PostModel::release(int frame_id, const Held& h, uint64_t end_cycle) {
+  const uint64_t first = std::max(end_cycle + kHeldDelay, h.result) + kHeldOffset - latency_;
+  count(h.req, h.bytes, first - 1, first + kHeldSpread);
+  if (h.meter < 0 || h.difference == 0) return;
+  if (h.color != DEF_COLOR_GREEN && h.color != DEF_COLOR_YELLOW) return;
+  ++corrections;
+  for (MeterBranch& b : meters_[h.meter]) {
+    b.waiting.push_back({frame_id, h.color, h.difference, first});
+    std::sort(b.waiting.begin(), b.waiting.end(),
+              [](const MeterCharge& x, const MeterCharge& y) { return x.first < y.first; });
+  }
 }
 
 // Charge the buckets the packet took from, with tokens held between 0 and the burst size
-void PostModel::charge_difference(int meter, int color, int difference) {
-  if (color != DEF_COLOR_GREEN && color != DEF_COLOR_YELLOW) return;
-  ++corrections;
+bool PostModel::take_charge(int meter, MeterState& st, const MeterCharge& c) {
   const MeterConfig& cfg = meter_cfg_[meter];
-  MeterState& st = meter_state_[meter];
-  const int64_t charge = static_cast<int64_t>(difference) * (int64_t(1) << kTokenFraction);
+  const int64_t charge = static_cast<int64_t>(c.difference) * (int64_t(1) << kTokenFraction);
+  bool clipped = false;
   auto take = [&](uint64_t& tokens, uint32_t burst) {
     if (charge > 0 && tokens < static_cast<uint64_t>(charge)) {
-      ++clipped_corrections;
+      clipped = true;
       tokens = 0;
       return;
     }
     const int64_t cap = static_cast<int64_t>(burst) << kTokenFraction;
     tokens = static_cast<uint64_t>(std::min(static_cast<int64_t>(tokens) - charge, cap));
   };
-  if (color == DEF_COLOR_GREEN) take(st.tc, cfg.cbs);
+  if (c.color == DEF_COLOR_GREEN) take(st.tc, cfg.cbs);
   take(st.tp, cfg.pbs);
+  if (clipped && clipped_.insert(c.frame_id).second) ++clipped_corrections;
+  return clipped;
 }
 
 void PostModel::counter_value(int bank, int index, uint64_t before, uint64_t* packets,
@@ -415,7 +559,7 @@ void PostModel::settle(uint64_t first_unchecked, std::vector<std::string>* error
       counter_value(r.bank, r.index, slot, &packets, &bytes);
       doubtful.clear();
       for (size_t k = 0; k < hits.size(); ++k)
-        if (!hits[k].cleared && hits[k].issue < slot && slot <= hits[k].settled)
+        if (!hits[k].cleared && hits[k].earliest < slot && slot <= hits[k].settled)
           doubtful.push_back(k);
       if (i == 0) {
         low_packets = packets;

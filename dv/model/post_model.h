@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -20,6 +21,16 @@ const int kRssKeyBytes = 40;
 const int kTokenFraction = 24;
 const uint64_t kElapsedLimit = (uint64_t(1) << 40) - 1;
 const uint64_t kSkewLimit = 1000;
+const int kLengthLimit = 16383;
+
+// Cycles by which a frame's tlast must precede its header's result for the header to be counted
+// and colored with the true length
+const int kTrueLengthLead = 11;
+
+// A held update is placed as if accepted from A to A + 5, A = max(tlast + 3, result) + 8 - L
+const int kHeldDelay = 3;
+const int kHeldOffset = 8;
+const int kHeldSpread = 5;
 
 // Hash type bits of an RSS context
 const int kHashIpv4 = 1;
@@ -71,11 +82,26 @@ struct FrameLength {
   bool ended = true;
 };
 
-// A header's result after the post section, with the meter state it leaves
+// A length difference charged to a meter after its frame's tlast, placed among the headers
+// accepted from first to first + kHeldSpread
+struct MeterCharge {
+  int frame_id;
+  int color;
+  int difference;
+  uint64_t first;
+};
+
+// One state a meter may be in, with the charges it has not taken yet
+struct MeterBranch {
+  MeterState state;
+  std::vector<MeterCharge> waiting;
+};
+
+// A header's result after the post section, with the meter states that give it
 struct PostOutcome {
   Result result;
   int meter = -1;
-  MeterState state;
+  std::vector<MeterBranch> branches;
 };
 
 class PostModel {
@@ -91,7 +117,8 @@ class PostModel {
                      uint64_t time_ns);
 
   std::vector<PostOutcome> outcomes(const Result& base, const PostRequest& req, const Hv& hv,
-                                    uint64_t issue, uint64_t ts, std::string* error);
+                                    uint64_t issue, uint64_t ts, const FrameLength& frame,
+                                    std::string* error);
   void apply(const PostOutcome& o, const PostRequest& req, const Hv& hv, uint64_t issue,
              const FrameLength& frame);
 
@@ -118,6 +145,9 @@ class PostModel {
   uint64_t rss_hashed = 0;
   uint64_t corrections = 0;          // nonzero meter differences charged at tlast
   uint64_t clipped_corrections = 0;  // differences larger than the tokens left
+  uint64_t known_at_lookup = 0;      // long frames counted and colored with their true length
+  uint64_t held_updates = 0;         // long frames whose update waited for tlast
+  size_t most_branches = 0;          // meter states in doubt at once
 
  private:
   struct Write {
@@ -129,9 +159,9 @@ class PostModel {
     bool done;
     uint64_t time_ns;
   };
-  // A read in slot s sees a hit when s > settled, and may see it when issue < s <= settled
+  // A read in slot s sees a hit when s > settled, and may see it when earliest < s <= settled
   struct Hit {
-    uint64_t issue;
+    uint64_t earliest;
     uint64_t settled;
     int length;
     bool cleared;
@@ -141,7 +171,7 @@ class PostModel {
   };
   struct Held {
     PostRequest req;
-    uint64_t issue;
+    uint64_t result;
     int bytes;
     int meter;
     int color;
@@ -161,8 +191,13 @@ class PostModel {
   void fold(uint64_t issue);
   void apply_write(const Write& w, std::vector<RssContext>* rss) const;
   int pre_color(const Hv& hv) const;
-  void release(const Held& h, uint64_t end_cycle);
-  void charge_difference(int meter, int color, int difference);
+  bool known_length(const FrameLength& frame, uint64_t issue) const;
+  void count(const PostRequest& req, int bytes, uint64_t earliest, uint64_t settled);
+  void release(int frame_id, const Held& h, uint64_t end_cycle);
+  void configure_branches(int meter, const MeterBranch& fresh, uint64_t low, uint64_t high);
+  bool take_charge(int meter, MeterState& st, const MeterCharge& c);
+  void meter_colors(int meter, uint64_t issue, uint64_t ts, int length, int pre,
+                    std::map<int, std::vector<MeterBranch>>* by_color, std::string* error);
 
   uint64_t reset_cycle_ = 0;
   uint64_t latency_ = 0;
@@ -173,7 +208,8 @@ class PostModel {
   std::map<int, CounterLog> counters_;
   std::vector<RssContext> rss_;
   std::vector<MeterConfig> meter_cfg_;
-  std::vector<MeterState> meter_state_;
+  std::vector<std::vector<MeterBranch>> meters_;
+  std::set<int> clipped_;          // frame ids whose difference was clipped in some branch
   std::map<int, uint64_t> ended_;  // tlast cycle by frame id
   std::map<int, Held> held_;       // by frame id, until its tlast
 };

@@ -416,23 +416,24 @@ void Instance::check_result(uint64_t cycle) {
   const std::vector<Result> classified = options(e, &requests);
 
   // Each classification goes on through the counters, meters and RSS
+  FrameLength frame;
+  frame.frame_id = e.frame_id;
+  frame.bytes = e.frame_length;
+  frame.ended = e.header.ended;
   std::vector<Result> allowed;
   std::vector<PostOutcome> outcomes;
   std::vector<size_t> request_of;
   for (size_t i = 0; i < classified.size(); ++i) {
     std::string post_error;
     for (const PostOutcome& o : post.outcomes(classified[i], requests[i], e.hv,
-                                              e.header.issue_cycle, e.header.ts, &post_error)) {
+                                              e.header.issue_cycle, e.header.ts, frame,
+                                              &post_error)) {
       allowed.push_back(o.result);
       outcomes.push_back(o);
       request_of.push_back(i);
     }
     if (!post_error.empty()) bench.error(std::string(name) + ": " + post_error);
   }
-  FrameLength frame;
-  frame.frame_id = e.frame_id;
-  frame.bytes = e.frame_length;
-  frame.ended = e.header.ended;
   bool match = false;
   size_t matched = 0;
   for (size_t i = 0; i < allowed.size() && !match; ++i)

@@ -3,13 +3,11 @@
 #include <cstdio>
 #include <cstring>
 
-#include "bench.h"
+#include "tests_post.h"
+
 #include "dfc_defs.h"
 #include "dfc_regs.h"
 
-namespace {
-
-// Rates are bytes per ns with 24 fraction bits
 uint32_t rate(double bytes_per_ns) {
   return static_cast<uint32_t>(bytes_per_ns * (1u << kTokenFraction) + 0.5);
 }
@@ -40,7 +38,6 @@ PacketSpec udp_v4(uint32_t src, uint32_t dst, uint16_t sport, uint16_t dport, in
   return s;
 }
 
-// Send a command whose writes the post-section model follows
 void issue(Bench& bench, Instance& in, Command c) {
   in.driver->raw(c);
   in.post.note_command(in.driver->out.back(), bench.cycle);
@@ -53,28 +50,32 @@ void wait_ring(Bench& bench, Instance& in) {
 
 bool rings_idle(Bench& bench) { return bench.rx().ring.idle() && bench.tx().ring.idle(); }
 
-// Drain twice, because a header between its capture and its queue looks idle to the bench
 void settle(Bench& bench) {
   bench.drain();
   bench.run(DEF_SLOT_FRAME);
   bench.drain();
 }
 
-// Colors of the results of one destination port, in result order
-struct ColorLog {
-  std::map<int, std::vector<int>> by_dport;
-  std::map<int, int> fates;
-};
+void read_counter(Bench& bench, Instance& in, const CounterId& c, bool clear) {
+  issue(bench, in, cnt_read_command(c.bank, c.index, clear));
+}
 
-void log_colors(Bench& bench, ColorLog* logs) {
-  for (int w = 0; w < 2; ++w) {
-    ColorLog* log = &logs[w];
-    bench.inst[w]->on_result = [log](const Expected& e, const Result& got) {
-      const int dport = static_cast<int>(hv_get(e.hv, DEF_HV_OUTER + DEF_L_DPORT, 2));
-      log->by_dport[dport].push_back(got.color);
-      ++log->fates[got.fate];
-    };
+bool macs_idle(Bench& bench) {
+  for (int w = 0; w < 2; ++w)
+    for (int p = 0; p < 2; ++p)
+      if (!bench.inst[w]->mac[p].idle()) return false;
+  return true;
+}
+
+Action counted(int bank, int index, int meter_index) {
+  Action a;
+  a.cnt_v = true;
+  a.cnt = bank << 12 | index;
+  if (meter_index >= 0) {
+    a.mtr_v = true;
+    a.mtr = meter_index;
   }
+  return a;
 }
 
 void print_post(Bench& bench) {
@@ -99,6 +100,25 @@ void check_reads_settled(Bench& bench) {
       bench.error(std::string(bench.inst[w]->name) + ": counter reads left unchecked");
 }
 
+namespace {
+
+// Colors of the results of one destination port, in result order
+struct ColorLog {
+  std::map<int, std::vector<int>> by_dport;
+  std::map<int, int> fates;
+};
+
+void log_colors(Bench& bench, ColorLog* logs) {
+  for (int w = 0; w < 2; ++w) {
+    ColorLog* log = &logs[w];
+    bench.inst[w]->on_result = [log](const Expected& e, const Result& got) {
+      const int dport = static_cast<int>(hv_get(e.hv, DEF_HV_OUTER + DEF_L_DPORT, 2));
+      log->by_dport[dport].push_back(got.color);
+      ++log->fates[got.fate];
+    };
+  }
+}
+
 // Counters and meters
 
 const int kDefaultMeter = 7;
@@ -111,22 +131,6 @@ const uint16_t kPortB = 2;
 const uint16_t kPortC = 3;
 const uint16_t kPortSlow = 4;
 const uint16_t kPortOther = 9;
-
-struct CounterId {
-  int bank;
-  int index;
-};
-
-Action counted(int bank, int index, int meter_index) {
-  Action a;
-  a.cnt_v = true;
-  a.cnt = bank << 12 | index;
-  if (meter_index >= 0) {
-    a.mtr_v = true;
-    a.mtr = meter_index;
-  }
-  return a;
-}
 
 // Every header takes the group default unless its destination port selects meter A, B, C or
 // the slow meter. The receive instance counts once more in stage 1, where port C overrides
@@ -212,10 +216,6 @@ void set_dscp_colors(Bench& bench) {
   bench.run(2 * DEF_SLOT_FRAME);
 }
 
-void read_counter(Bench& bench, Instance& in, const CounterId& c, bool clear) {
-  issue(bench, in, cnt_read_command(c.bank, c.index, clear));
-}
-
 // Frames of one port spread over the given destination ports, with random DSCP
 void offer_ports(Bench& bench, Instance& in, int port, int count, const std::vector<uint16_t>& dports,
                  int length = 64) {
@@ -237,13 +237,6 @@ void run_with_reads(Bench& bench, const std::vector<CounterId>* used, int rounds
     }
     bench.run(300 + bench.rng() % 200);
   }
-}
-
-bool macs_idle(Bench& bench) {
-  for (int w = 0; w < 2; ++w)
-    for (int p = 0; p < 2; ++p)
-      if (!bench.inst[w]->mac[p].idle()) return false;
-  return true;
 }
 
 // Slow committed bucket: 1,000-byte frames 1 ms apart on each instance
@@ -354,188 +347,6 @@ void test_counters_meters(Bench& bench) {
         in.post.colors[DEF_COLOR_RED] == 0 || in.post.meter_drops == 0)
       bench.error(std::string(in.name) + ": the traffic did not reach every color and a red drop");
     if (w == kTransmit) bench.check_stats(w);
-  }
-  print_post(bench);
-}
-
-// Frames longer than the window
-
-const int kLongFrame = 1514;
-const int kShortIpLength = 46;
-const int kL2Header = 14;
-const int kLongFrames = 12;
-const int kLongSpacing = 300;
-
-struct LengthStream {
-  const char* name;
-  uint16_t dport;  // 0 for the non-IP frames, which take the group default
-  int counter;
-  int meter;
-  int estimate;    // length the block can know in the window
-};
-
-const LengthStream kLengthStreams[3] = {
-    {"IPv4 total length 46", 11, 20, 40, kShortIpLength + kL2Header},
-    {"IPv4 total length 1500", 12, 21, 41, kLongFrame},
-    {"non-IP", 0, 22, 42, DEF_WIN_BYTES},
-};
-
-// Rates this low refill under 10 bytes in the whole run. The colors then come from the bursts.
-MeterConfig length_meter() { return meter(0.0005, 0.001, 3050, 6100, false, false); }
-
-PacketSpec long_frame(const LengthStream& stream) {
-  if (stream.dport == 0) {
-    PacketSpec s;
-    s.length = kLongFrame;
-    return s;
-  }
-  PacketSpec s = udp_v4(0x0A000001, 0x0A010001, 7000, stream.dport, kLongFrame);
-  if (stream.estimate != kLongFrame) s.ip.length_field = kShortIpLength;
-  return s;
-}
-
-void load_length_rules(Bench& bench, Instance& in) {
-  Driver& d = *in.driver;
-  d.define_group(0, 0, {F_DPORT}, {}, false);
-  for (int i = 0; i < 3; ++i) {
-    const LengthStream& stream = kLengthStreams[i];
-    Action a = counted(0, stream.counter, stream.meter);
-    a.fate = DFC_FATE_QUEUE;
-    a.queue = 30 + i;
-    if (stream.dport)
-      d.add_rule(0, 0, i + 1, {pred_value(F_DPORT, stream.dport, 0xFFFF)}, a);
-    else
-      d.set_default(0, 0, a);
-  }
-  d.flush();
-  d.commit(bench.time_ns());
-  in.flush_driver();
-  for (const LengthStream& stream : kLengthStreams)
-    issue(bench, in, mtr_config_command(stream.meter, length_meter()));
-}
-
-struct MeterSample {
-  uint64_t ts;
-  int color;
-};
-
-std::string color_letters(const std::vector<int>& colors) {
-  std::string out;
-  for (int c : colors) out += "-GYR"[c & 3];
-  return out;
-}
-
-// Colors of a meter started full and charged the given length for every sample
-std::vector<int> reference_colors(const std::vector<MeterSample>& samples, int length) {
-  const MeterConfig cfg = length_meter();
-  MeterState st;
-  st.tc = static_cast<uint64_t>(cfg.cbs) << kTokenFraction;
-  st.tp = static_cast<uint64_t>(cfg.pbs) << kTokenFraction;
-  st.time = samples.empty() ? 0 : samples.front().ts;
-  std::vector<int> colors;
-  for (const MeterSample& m : samples)
-    colors.push_back(meter_packet(cfg, st, m.ts, length, DEF_COLOR_GREEN));
-  return colors;
-}
-
-void check_length_stream(Bench& bench, Instance& in, const LengthStream& stream,
-                         const std::vector<MeterSample>& samples, uint64_t sent_bytes) {
-  // Check the byte count
-  read_counter(bench, in, {0, stream.counter}, false);
-  wait_ring(bench, in);
-  const uint64_t packets = in.post.last_read_packets;
-  const uint64_t bytes = in.post.last_read_bytes;
-  std::printf("  %s %s: counter 0/%d counted %llu packets %llu bytes, expected %d packets %llu "
-              "bytes\n",
-              in.name, stream.name, stream.counter, static_cast<unsigned long long>(packets),
-              static_cast<unsigned long long>(bytes), kLongFrames,
-              static_cast<unsigned long long>(sent_bytes));
-  if (packets != static_cast<uint64_t>(kLongFrames) || bytes != sent_bytes)
-    bench.error(std::string(in.name) + ": " + stream.name + " frames counted " +
-                std::to_string(bytes) + " bytes, expected " + std::to_string(sent_bytes));
-
-  // Compare colors with true-length and estimate charging
-  std::vector<int> got;
-  for (const MeterSample& m : samples) got.push_back(m.color);
-  const std::vector<int> expected = reference_colors(samples, kLongFrame);
-  const std::vector<int> estimated = reference_colors(samples, stream.estimate);
-  std::printf("  %s %s: meter %d colors %s, expected %s, charged %d bytes would give %s\n",
-              in.name, stream.name, stream.meter, color_letters(got).c_str(),
-              color_letters(expected).c_str(), stream.estimate,
-              color_letters(estimated).c_str());
-  if (samples.size() != static_cast<size_t>(kLongFrames))
-    bench.error(std::string(in.name) + ": " + stream.name + " gave " +
-                std::to_string(samples.size()) + " results");
-  if (got != expected)
-    bench.error(std::string(in.name) + ": " + stream.name +
-                " colors differ from true-length charging");
-
-  // The meter must tell the two lengths apart, or the color check proves nothing
-  const std::string letters = color_letters(expected);
-  if (letters.find('Y') == std::string::npos || letters.find('R') == std::string::npos)
-    bench.error(std::string("true-length charging of ") + stream.name +
-                " does not reach yellow and red");
-  if (stream.estimate != kLongFrame &&
-      color_letters(estimated) != std::string(static_cast<size_t>(kLongFrames), 'G'))
-    bench.error(std::string("estimate charging of ") + stream.name + " does not stay green");
-}
-
-void test_length_true(Bench& bench) {
-  bench.power_up();
-  std::map<int, std::vector<MeterSample>> samples[2];
-  for (int w = 0; w < 2; ++w) {
-    std::map<int, std::vector<MeterSample>>* log = &samples[w];
-    bench.inst[w]->on_result = [log](const Expected& e, const Result& got) {
-      const int dport = static_cast<int>(hv_get(e.hv, DEF_HV_OUTER + DEF_L_DPORT, 2));
-      (*log)[dport].push_back({e.header.ts, got.color});
-    };
-  }
-
-  // Load rules and meters
-  std::printf("rules, counters and meters for three streams of long frames\n");
-  for (int w = 0; w < 2; ++w) load_length_rules(bench, *bench.inst[w]);
-  for (int w = 0; w < 2; ++w) wait_ring(bench, *bench.inst[w]);
-  bench.run(200);
-
-  // Give each meter a frame every 300 cycles. The difference of one frame is then charged
-  // before the next one is colored.
-  std::printf("%d frames of %d bytes per stream and instance, %d cycles apart\n", kLongFrames,
-              kLongFrame, kLongSpacing);
-  uint64_t sent_bytes[2][3] = {};
-  for (int i = 0; i < kLongFrames; ++i)
-    for (int s = 0; s < 3; ++s) {
-      for (int w = 0; w < 2; ++w) {
-        const Frame f = bench.make_frame(long_frame(kLengthStreams[s]));
-        sent_bytes[w][s] += f.packet.bytes.size();
-        bench.inst[w]->send(f, s == 1 ? 1 : 0);
-      }
-      bench.run(kLongSpacing / 3);
-    }
-  settle(bench);
-
-  // Read counters and compare colors
-  std::printf("counter reads and colors\n");
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    for (int s = 0; s < 3; ++s)
-      check_length_stream(bench, in, kLengthStreams[s], samples[w][kLengthStreams[s].dport],
-                          sent_bytes[w][s]);
-  }
-  settle(bench);
-  check_reads_settled(bench);
-
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    in.on_result = nullptr;
-    std::printf("%s: %llu meter differences charged at tlast, %llu larger than the tokens left\n",
-                in.name, static_cast<unsigned long long>(in.post.corrections),
-                static_cast<unsigned long long>(in.post.clipped_corrections));
-    if (in.post.corrections == 0)
-      bench.error(std::string(in.name) + ": the model charged no difference at tlast");
-    if (in.post.clipped_corrections)
-      bench.error(std::string(in.name) +
-                  ": a difference exceeded the tokens left, which the colors must not depend on");
-    bench.check_stats(w);
   }
   print_post(bench);
 }
@@ -694,9 +505,7 @@ bool run_post_test(Bench& bench, const std::string& name) {
     test_counters_meters(bench);
   else if (name == "rss")
     test_rss(bench);
-  else if (name == "length_true")
-    test_length_true(bench);
   else
-    return false;
+    return run_length_test(bench, name);
   return true;
 }

@@ -12,7 +12,8 @@ TOP_MACRO_MODELS := $(wildcard dv/models/fake*.v)
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp driver.cpp crc.cpp \
 	range_cover.cpp mover.cpp)
-TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_mover.cpp)
+TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_length.cpp \
+	tests_mover.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath $(TOP_BUILD)) -I$(abspath dv/model) \
 	-I$(abspath dv/top) -I$(abspath sw)
