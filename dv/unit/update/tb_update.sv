@@ -1985,6 +1985,21 @@ module tb_update;
     compare_tables("wildcard bursts");
   endtask
 
+  // A small command that starts while both burst banks wait must not touch them
+  task automatic test_small_behind_bursts();
+    beat_t beats[$];
+    logic [7:0] status;
+    $display("[%0d] test: exact insert behind two full bursts", cycle);
+    cmd_burst(beats, 0, 2, 0, 64);
+    send(beats, status);
+    cmd_burst(beats, 0, 3, 0, 64);
+    send(beats, status);
+    cmd_exact(beats, `DFC_OP_EX_INSERT, 0, random_key(), random_action(0));
+    send(beats, status);
+    drain();
+    compare_tables("exact insert behind two full bursts");
+  endtask
+
   task automatic test_exact();
     beat_t beats[$];
     key_t keys[$];
@@ -2443,6 +2458,8 @@ module tb_update;
     apply_reset(2);
     test_random(400);
     test_reset_mid_command();
+    apply_reset(2);
+    test_small_behind_bursts();
 
     $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors",
              cycle, checks, completions, bus_ops, view_copies, errors);
