@@ -39,8 +39,6 @@ Weaknesses
 * ``dfc_hdr_queue`` does not guard a pop on an empty queue. The ingress only
   pops a queue that is not empty, which the formal proof assumes and the
   ingress checker asserts.
-* ``dfc_update_cpl_fifo`` works only for a power-of-two depth, because its
-  pointers wrap at their width. ``dfc_update`` uses a depth of 4.
 * The order in which the exact table picks between equal duplicate hits
   cannot be seen at its outputs, so no test checks it.
 * The update unit test's transmit configuration (``+define+TB_TRANSMIT``) is

@@ -116,7 +116,8 @@ The header queue is proved twice. In ``any_pop`` the port's slot may come in
 any cycle. In ``slot_pace`` the port is given a slot at least once in every
 three cycles, as the slot schedule guarantees, and a waiting header must then
 leave within 12 cycles of its push. The completion FIFO is proved at the size
-that the update engine instantiates (depth 4, 192 bits) under a free
+that the update engine instantiates (task ``depth4``, 4 entries of 192 bits)
+and at a depth that is not a power of two (task ``depth3``), under a free
 ``m_cpl_tready``, with pushes only when it is not full. The ingress proof
 leaves the taps, the time bus and the commit inputs free.
 
@@ -152,7 +153,7 @@ dfc_update_cpl_fifo    A followed completion leaves in order,      ``a_cpl_fifo_
                        with its contents (``cf_order``)
 dfc_update_cpl_fifo    ``full`` and ``empty`` match the entries    ``a_cpl_fifo_flags``
                        held (``cf_flags``)
-dfc_update_cpl_fifo    No more than four entries are held          ``a_cpl_fifo_depth``
+dfc_update_cpl_fifo    No more entries are held than the depth     ``a_cpl_fifo_depth``
                        (``cf_no_overflow``)
 dfc_update_cpl_fifo    The count equals the pushes less the pops   ``a_cpl_fifo_count``
                        (``cf_held``)
@@ -185,9 +186,9 @@ dfc_wcam               A lookup's hit and index come from the      ``a_position_
 
 The pushes that the completion FIFO proof assumes to respect ``full`` are
 checked in simulation by ``a_cpl_fifo_room``. The harnesses also assert some
-invariants that only help induction close (queue pointer sums, the followed
-entry's storage, the remaining wait and the running frame counts). These have
-no twins.
+invariants that only help induction close (queue pointer sums and ranges, the
+followed entry's storage, the remaining wait and the running frame counts).
+These have no twins.
 
 Other checks
 ------------

@@ -12,7 +12,7 @@ module dfc_update_cpl_fifo_formal #(
     input logic             watch
 );
 
-  localparam int PTR_W = $clog2(DEPTH);
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = PTR_W + 1;
 
   logic               full;
@@ -29,6 +29,15 @@ module dfc_update_cpl_fifo_formal #(
   logic               start;
   logic               leaving;
   logic [  PTR_W-1:0] watched_place;
+  logic [  PTR_W-1:0] write_place;
+
+  // Add to a place modulo the depth, for any depth
+  function automatic logic [PTR_W-1:0] place_after(input logic [PTR_W-1:0] place,
+                                                   input logic [COUNT_W-1:0] count);
+    logic [COUNT_W:0] sum;
+    sum = (COUNT_W + 1)'(place) + (COUNT_W + 1)'(count);
+    return PTR_W'((sum >= DEPTH) ? sum - DEPTH : sum);
+  endfunction
 
   dfc_update_cpl_fifo #(
       .DEPTH(DEPTH),
@@ -74,7 +83,8 @@ module dfc_update_cpl_fifo_formal #(
   // Follow one pushed completion chosen at random
   assign start = !rst && push && watch && !watching_reg;
   assign leaving = watching_reg && pop && (ahead_reg == '0);
-  assign watched_place = u_fifo.rd_reg + ahead_reg;
+  assign watched_place = place_after(u_fifo.rd_reg, COUNT_W'(ahead_reg));
+  assign write_place = place_after(u_fifo.rd_reg, u_fifo.count_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -96,7 +106,8 @@ module dfc_update_cpl_fifo_formal #(
       cf_flags : assert ((full == (held_reg == DEPTH)) && (empty == (held_reg == '0)));
       cf_no_overflow : assert (u_fifo.count_reg <= DEPTH);
       cf_held : assert (u_fifo.count_reg == held_reg);
-      cf_pointers : assert (u_fifo.wr_reg == u_fifo.rd_reg + PTR_W'(u_fifo.count_reg));
+      cf_places : assert ((u_fifo.rd_reg < DEPTH) && (u_fifo.wr_reg < DEPTH));
+      cf_pointers : assert (u_fifo.wr_reg == write_place);
     end
   end
 

@@ -14,12 +14,22 @@ module dfc_update_cpl_fifo #(
     output wire [WIDTH-1:0] head_data
 );
 
-  localparam PTR_W = $clog2(DEPTH);
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam STEP_INDEX = 1;
+  localparam [PTR_W-1:0] STEP = STEP_INDEX[PTR_W-1:0];
 
   reg [WIDTH-1:0] entry_mem [0:DEPTH-1];
   reg [PTR_W-1:0] rd_reg;
   reg [PTR_W-1:0] wr_reg;
   reg [  PTR_W:0] count_reg;
+
+  // Wrap the pointers at the last entry
+  function [PTR_W-1:0] next_place;
+    input [PTR_W-1:0] place;
+    next_place = (place == LAST) ? {PTR_W{1'b0}} : place + STEP;
+  endfunction
 
   // Store entries
   always @(posedge clk) begin
@@ -36,10 +46,10 @@ module dfc_update_cpl_fifo #(
       count_reg <= {(PTR_W + 1) {1'b0}};
     end else begin
       if (push && !full) begin
-        wr_reg <= wr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+        wr_reg <= next_place(wr_reg);
       end
       if (pop && !empty) begin
-        rd_reg <= rd_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+        rd_reg <= next_place(rd_reg);
       end
       count_reg <= count_reg + {{PTR_W{1'b0}}, push && !full} - {{PTR_W{1'b0}}, pop && !empty};
     end
