@@ -36,10 +36,15 @@ module dfc_update_checker #(
     input logic [$clog2(CPL_DEPTH):0] cpl_count
 );
 
+  int failures = 0;
+
   // Quiet ports in reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !s_cmd_tready && !m_cpl_tvalid)
-  else $error("s_cmd ready or m_cpl valid during reset");
+  else begin
+    failures++;
+    $error("s_cmd ready or m_cpl valid during reset");
+  end
 
   // Stream handshakes
   a_cmd_stable :
@@ -49,19 +54,28 @@ module dfc_update_checker #(
   ) && $stable(
       s_cmd_tlast
   ))
-  else $error("s_cmd beat changed before it was taken");
+  else begin
+    failures++;
+    $error("s_cmd beat changed before it was taken");
+  end
 
   a_cpl_stable :
   assert property (@(posedge clk) disable iff (rst)
       m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(
       m_cpl_tdata
   ))
-  else $error("m_cpl beat changed before it was taken");
+  else begin
+    failures++;
+    $error("m_cpl beat changed before it was taken");
+  end
 
   a_cpl_zero :
   assert property (@(posedge clk) disable iff (rst)
       m_cpl_tvalid |-> m_cpl_tdata[`DFC_CPL_W-1:192] == '0)
-  else $error("completion bits 255:192 not zero");
+  else begin
+    failures++;
+    $error("completion bits 255:192 not zero");
+  end
 
   // Update request held until taken
   a_upd_hold :
@@ -83,7 +97,10 @@ module dfc_update_checker #(
   ) && $stable(
       upd_data
   ))
-  else $error("update request changed before upd_ready");
+  else begin
+    failures++;
+    $error("update request changed before upd_ready");
+  end
 
   // Read ops carry no visibility write and no data they do not use
   localparam int CNT_CLEAR_BIT = 0;
@@ -107,13 +124,18 @@ module dfc_update_checker #(
   a_read_no_vis :
   assert property (@(posedge clk) disable iff (rst)
       upd_valid && read_op |-> upd_vis_we == 2'b00 && upd_vis_val == 2'b00)
-  else $error("read op %0d of target %0d carries visibility fields", upd_op, upd_target);
+  else begin
+    failures++;
+    $error("read op %0d of target %0d carries visibility fields", upd_op, upd_target);
+  end
 
   a_read_no_data :
   assert property (@(posedge clk) disable iff (rst)
       upd_valid && read_op |-> upd_mask == '0 && (upd_data & ~read_data_used) == '0)
-  else
+  else begin
+    failures++;
     $error("read op %0d of target %0d carries a mask or data it does not use", upd_op, upd_target);
+  end
 
   // Commands in arrival order
   logic [23:0] order_q      [$];
@@ -154,7 +176,10 @@ module dfc_update_checker #(
 
   a_cpl_order :
   assert property (@(posedge clk) disable iff (rst) cpl_fire |-> order_ok)
-  else $error("completion out of order or without a command");
+  else begin
+    failures++;
+    $error("completion out of order or without a command");
+  end
 
   // Nothing but burst rows and actions between a commit's arm and its view copy
   logic commit_window;
@@ -178,16 +203,25 @@ module dfc_update_checker #(
 
   a_commit_quiet :
   assert property (@(posedge clk) disable iff (rst) commit_window && upd_fire |-> burst_op)
-  else $error("update op other than a burst row or action while a commit is pending");
+  else begin
+    failures++;
+    $error("update op other than a burst row or action while a commit is pending");
+  end
 
   a_commit_single :
   assert property (@(posedge clk) disable iff (rst) commit_window |-> !commit_valid)
-  else $error("second commit armed before the view copy");
+  else begin
+    failures++;
+    $error("second commit armed before the view copy");
+  end
 
   // Completion FIFO never overflows
   a_cpl_fifo_room :
   assert property (@(posedge clk) disable iff (rst) cpl_push |-> !cpl_full)
-  else $error("completion pushed into a full FIFO");
+  else begin
+    failures++;
+    $error("completion pushed into a full FIFO");
+  end
 
   // Completion FIFO against a reference queue
   logic [CPL_ENTRY_W-1:0] cpl_model_q     [$];
@@ -212,20 +246,32 @@ module dfc_update_checker #(
   a_cpl_fifo_order :
   assert property (@(posedge clk) disable iff (rst)
       !cpl_pop || ((cpl_model_count != 0) && (cpl_head == cpl_model_head)))
-  else $error("completion FIFO head differs from the oldest completion pushed");
+  else begin
+    failures++;
+    $error("completion FIFO head differs from the oldest completion pushed");
+  end
 
   a_cpl_fifo_flags :
   assert property (@(posedge clk) disable iff (rst)
       (cpl_full == (cpl_model_count == CPL_DEPTH)) && (cpl_empty == (cpl_model_count == 0)))
-  else $error("completion FIFO flags wrong with %0d stored", cpl_model_count);
+  else begin
+    failures++;
+    $error("completion FIFO flags wrong with %0d stored", cpl_model_count);
+  end
 
   a_cpl_fifo_depth :
   assert property (@(posedge clk) disable iff (rst) cpl_count <= CPL_DEPTH)
-  else $error("completion FIFO holds %0d entries", cpl_count);
+  else begin
+    failures++;
+    $error("completion FIFO holds %0d entries", cpl_count);
+  end
 
   a_cpl_fifo_count :
   assert property (@(posedge clk) disable iff (rst) cpl_count == cpl_model_count)
-  else $error("completion FIFO count %0d, expected %0d", cpl_count, cpl_model_count);
+  else begin
+    failures++;
+    $error("completion FIFO count %0d, expected %0d", cpl_count, cpl_model_count);
+  end
 
 endmodule
 

@@ -33,6 +33,8 @@ module dfc_update_mover_checker #(
   localparam logic [3:0] S_ADVANCE = 4'd5;
   localparam logic [3:0] S_SOURCE_WAIT = 4'd7;
 
+  int   failures = 0;
+
   // A bucket listed twice could put one bucket on a path twice
   logic duplicate;
   logic too_deep;
@@ -52,56 +54,89 @@ module dfc_update_mover_checker #(
 
   a_no_revisit :
   assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !duplicate)
-  else $error("mover lists one bucket twice");
+  else begin
+    failures++;
+    $error("mover lists one bucket twice");
+  end
 
   a_depth :
   assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !too_deep)
-  else $error("mover path longer than eight moves");
+  else begin
+    failures++;
+    $error("mover path longer than eight moves");
+  end
 
   a_budget :
   assert property (@(posedge clk) disable iff (rst)
       state inside {[S_READ : S_ADVANCE]} |-> count <= NODES && {1'b0, head} < count)
-  else $error("mover read past its list of %0d buckets", NODES);
+  else begin
+    failures++;
+    $error("mover read past its list of %0d buckets", NODES);
+  end
 
   // One search at a time, and responses only where they are awaited
   a_start_idle :
   assert property (@(posedge clk) disable iff (rst) start |-> state == S_IDLE)
-  else $error("mover started while busy");
+  else begin
+    failures++;
+    $error("mover started while busy");
+  end
 
   a_rsp_awaited :
   assert property (@(posedge clk) disable iff (rst)
       rsp_valid |-> state == S_READ_WAIT || state == S_SOURCE_WAIT)
-  else $error("exact response reached the mover in state %0d", state);
+  else begin
+    failures++;
+    $error("exact response reached the mover in state %0d", state);
+  end
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst) state == S_IDLE |-> !req_valid && !done)
-  else $error("idle mover requests or finishes");
+  else begin
+    failures++;
+    $error("idle mover requests or finishes");
+  end
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (rst) done |=> !done)
-  else $error("mover done held for two cycles");
+  else begin
+    failures++;
+    $error("mover done held for two cycles");
+  end
 
   a_found_done :
   assert property (@(posedge clk) disable iff (rst) found |-> done)
-  else $error("mover found outside done");
+  else begin
+    failures++;
+    $error("mover found outside done");
+  end
 
   // Every mover write sets both epochs' bits of the way, so a move never changes a view
   a_write_both :
   assert property (@(posedge clk) disable iff (rst)
       req_valid && req_op == `DFC_UOP_EX_WRITE |-> req_vis_we == 2'b11)
-  else $error("mover write without both visibility bits");
+  else begin
+    failures++;
+    $error("mover write without both visibility bits");
+  end
 
   // A request stays up, unchanged, until the engine has put it on the bus
   a_req_held :
   assert property (@(posedge clk) disable iff (rst) req_valid && !req_done |=> req_valid && $stable(
       {req_op, req_addr, req_vis_we, req_vis_val, req_entry}
   ))
-  else $error("mover request dropped or changed before it was taken");
+  else begin
+    failures++;
+    $error("mover request dropped or changed before it was taken");
+  end
 
   a_ops :
   assert property (@(posedge clk) disable iff (rst)
       req_valid |-> req_op == `DFC_UOP_EX_READ || req_op == `DFC_UOP_EX_WRITE)
-  else $error("mover op %0d", req_op);
+  else begin
+    failures++;
+    $error("mover op %0d", req_op);
+  end
 
   // Each search ends within its reads, list steps and moves
   localparam int PROGRESS_CYCLES = 4000;
@@ -113,7 +148,10 @@ module dfc_update_mover_checker #(
 
   a_progress :
   assert property (@(posedge clk) disable iff (rst) busy_cycles < PROGRESS_CYCLES)
-  else $error("mover search still running after %0d cycles", PROGRESS_CYCLES);
+  else begin
+    failures++;
+    $error("mover search still running after %0d cycles", PROGRESS_CYCLES);
+  end
 
   c_found :
   cover property (@(posedge clk) disable iff (rst) done && found);

@@ -25,9 +25,12 @@ NOT_RUN = "not run"
 
 
 class Test:
-    def __init__(self, kind, name, seed, unit_dir=None):
+    def __init__(self, kind, name, seed, unit_dir=None, defines=()):
         self.kind = kind
-        self.name = name
+        self.unit = name
+        self.defines = list(defines)
+        # A unit run with defines is named after them, for example update+TB_TRANSMIT
+        self.name = "+".join([name] + self.defines)
         self.seed = seed
         self.unit_dir = unit_dir
         self.status = None
@@ -40,11 +43,16 @@ class Test:
 
 
 def read_seeds(path):
+    """(seed, defines) of each line 'SEED [NAME[=VALUE] ...]' of a seeds file."""
     seeds = []
     for line in path.read_text().splitlines():
-        line = line.split("#")[0].strip()
-        if line:
-            seeds.append(int(line))
+        words = line.split("#")[0].split()
+        if not words:
+            continue
+        if not words[0].isdigit() or not all(re.match(r"^[A-Za-z_]\w*(=\S+)?$", w)
+                                             for w in words[1:]):
+            raise SystemExit(f"run_tests: bad line in {path}: {line}")
+        seeds.append((int(words[0]), words[1:]))
     return seeds
 
 
@@ -89,7 +97,9 @@ def known_failures(root):
 
 
 def matches(test, name):
-    return name in (test.name, f"{test.name}/{test.seed}")
+    """A unit's own name also selects its runs with defines."""
+    return name in (test.name, f"{test.name}/{test.seed}") or (
+        test.kind == "unit" and name == test.unit)
 
 
 def collect(root, only=None, harness=""):
@@ -99,8 +109,8 @@ def collect(root, only=None, harness=""):
         tests.append(Test("top", name, seed))
     units = discover_units(root)
     for name, folder in units.items():
-        for seed in read_seeds(folder / "seeds"):
-            tests.append(Test("unit", name, seed, folder))
+        for seed, defines in read_seeds(folder / "seeds"):
+            tests.append(Test("unit", name, seed, folder, defines))
     if only:
         tests = [t for t in tests if any(matches(t, n) for n in only)]
     return tests
@@ -169,14 +179,33 @@ def random_start_parts(root, file_list):
     return words
 
 
+def define_words(defines):
+    """Simulator words that set each define, or None when the tool names no form."""
+    template = os.environ.get("SIM_DEFINE", "")
+    if defines and not template:
+        return None
+    words = []
+    for define in defines:
+        words += [word.format(define=define) for word in shlex.split(template)]
+    return words
+
+
 def run_unit(root, test, build, timeout):
     template = os.environ.get("SIM_RUN")
     if not template:
         return NOT_RUN, "SIM_RUN is not set", None
-    work = build / test.name
+    defines = define_words(test.defines)
+    if defines is None:
+        return NOT_RUN, "SIM_DEFINE is not set, so the defines cannot be given", None
+    if test.defines and "{defines}" not in shlex.split(template):
+        return NOT_RUN, "SIM_RUN has no {defines} word, so the defines cannot be given", None
+
+    # Runs with defines share the unit's folder and its prepared files
+    work = build / test.unit
     work.mkdir(parents=True, exist_ok=True)
-    log = work / f"seed_{test.seed}.log"
-    status = work / f"seed_{test.seed}.status"
+    stem = "_".join(test.defines + [f"seed_{test.seed}"])
+    log = work / f"{stem}.log"
+    status = work / f"{stem}.status"
     status.unlink(missing_ok=True)
     folder = test.unit_dir.relative_to(root)
     fields = {
@@ -184,13 +213,15 @@ def run_unit(root, test, build, timeout):
         "status": str(status),
         "plusargs": f"+build_dir={work}",
         "files": str(folder / "files.f"),
-        "tb": str(folder / f"tb_{test.name}.sv"),
-        "top": f"tb_{test.name}",
+        "tb": str(folder / f"tb_{test.unit}.sv"),
+        "top": f"tb_{test.unit}",
     }
     command = []
     for word in shlex.split(template):
         if word == "{parts}":
             command += random_start_parts(root, folder / "files.f")
+        elif word == "{defines}":
+            command += defines
         else:
             command.append(word.format(**fields))
     code = run_command(command, root, log, timeout)
@@ -225,7 +256,7 @@ def run_all(root, tests, build, jobs, timeout, harness, report=None):
     build.mkdir(parents=True, exist_ok=True)
 
     # Prepare each unit once, ahead of its seeds
-    units = {t.name: t.unit_dir for t in tests if t.kind == "unit"}
+    units = {t.unit: t.unit_dir for t in tests if t.kind == "unit"}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {n: pool.submit(prepare_unit, root, n, f, build, timeout)
                    for n, f in units.items()}
@@ -233,8 +264,8 @@ def run_all(root, tests, build, jobs, timeout, harness, report=None):
 
     def one(test):
         start = time.monotonic()
-        if test.kind == "unit" and prepare_errors.get(test.name):
-            test.status, test.detail = NOT_RUN, prepare_errors[test.name]
+        if test.kind == "unit" and prepare_errors.get(test.unit):
+            test.status, test.detail = NOT_RUN, prepare_errors[test.unit]
         elif test.kind == "unit":
             test.status, test.detail, log = run_unit(root, test, build, timeout)
             if test.status != PASSED and log:
@@ -260,7 +291,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--harness", default="", help="top-level harness binary")
-    parser.add_argument("--only", action="append", help="run only this test (name or name/seed)")
+    parser.add_argument("--only", action="append",
+                        help="run only this test (name or name/seed); a unit's name also "
+                        "selects its runs with defines, such as update+TB_TRANSMIT")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -290,10 +323,14 @@ def main():
 
     run_all(root, tests, build, args.jobs, args.timeout, args.harness, report)
 
-    # Count known failures apart from the rest
+    # Count known failures apart from the rest. A listed name that is outside
+    # the selection is not an error, only one that names no test of the suite.
+    suite = collect(root, None, args.harness) if args.only else tests
     listed = [t for t in tests if any(matches(t, n) for n in known)]
     others = [t for t in tests if t not in listed]
-    missing = [n for n in sorted(known) if not any(matches(t, n) for t in tests)]
+    missing = [n for n in sorted(known) if not any(matches(t, n) for t in suite)]
+    outside = [n for n in sorted(known) if n not in missing and
+               not any(matches(t, n) for t in tests)]
     known_failed = [t for t in listed if t.status != PASSED]
     known_not_run = [t for t in listed if t.status == NOT_RUN]
     passed = sum(t.status == PASSED for t in others)
@@ -301,6 +338,8 @@ def main():
 
     for name in missing:
         print(f"run_tests: known failure '{name}' matches no test, so it could not be run")
+    for name in outside:
+        print(f"run_tests: known failure '{name}' is outside the selection and was not run")
     print(f"{len(listed)} known failures ran, {len(known_failed)} of them failed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or missing or known_not_run else 0

@@ -64,6 +64,7 @@ module tb_update;
   int reset_cycle = 0;
   longint unsigned time_ns;
   int errors = 0;
+  int checker_failures;
   int checks = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -2463,7 +2464,10 @@ module tb_update;
 
     $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors",
              cycle, checks, completions, bus_ops, view_copies, errors);
-    if (errors == 0) $display("TEST PASSED");
+    checker_failures = u_dut.u_update_checker.failures +
+        u_dut.u_exact.u_mover.u_mover_checker.failures;
+    $display("[%0d] %0d assertion failures in the checkers", cycle, checker_failures);
+    if (errors == 0 && checker_failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
