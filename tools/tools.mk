@@ -2,10 +2,12 @@
 
 # Simulator: one run of a testbench, compiled and started in one call
 SIM_RUN = poppy sim --two-state=random:{seed} {parts} --seed {seed} --status {status} --status-ended \
-	{plusargs} -f {files} {tb} --top {top}
+	{plusargs} {defines} -f {files} {tb} --top {top}
 SIM_REFUSED = refused
 # One design module started from random state, repeated for each module
 SIM_PART = --two-state-module {module}
+# One define of a unit's seeds line, repeated for each define
+SIM_DEFINE = +define+{define}
 SIM_CXX = poppy verilate
 
 # Synthesis, layout and equivalence
@@ -13,7 +15,7 @@ SYNTH = gatesyn
 PNR = laypnr
 EQCHECK = eqcheck
 
-export SIM_RUN SIM_PART SIM_REFUSED SIM_CXX
+export SIM_RUN SIM_PART SIM_DEFINE SIM_REFUSED SIM_CXX
 
 ELAB_FLAGS = --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
