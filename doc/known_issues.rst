@@ -41,8 +41,6 @@ Weaknesses
   ingress checker asserts.
 * The order in which the exact table picks between equal duplicate hits
   cannot be seen at its outputs, so no test checks it.
-* The update unit test's transmit configuration (``+define+TB_TRANSMIT``) is
-  not run by ``make test``, because the test list has no place for defines.
 * The top-level bench's ``drain`` can return while a header sits between its
   capture and its queue. The tests that depend on the last header drain
   twice.

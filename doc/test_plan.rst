@@ -32,7 +32,8 @@ exact       Random inserts and deletes through the update bus, lookups on
 update      Behavioural table models at the real slot offsets: every command
             and every error status, back-pressure, bursts during a commit wait,
             stash full then delete, commit and retry, reset in mid-command and
-            a command in the first cycle after reset.
+            a command in the first cycle after reset, at the receive and the
+            transmit sizes (``update+TB_TRANSMIT``).
 cntmtr      Counters and meters against a model: every header on one counter
             and one meter, A, B, A patterns, reads with and without clear, the
             slow committed bucket and the clock step cases.
@@ -40,6 +41,13 @@ rss         Toeplitz hashes against a model for every hash type, inner and
             outer, and table and key writes between lookups.
 core        A smoke test of both instances at the top level.
 ==========  ==================================================================
+
+Each unit folder in ``dv/unit/`` holds ``files.f``, the testbench
+``tb_<unit>.sv`` and a ``seeds`` file with one run per line. A line holds a
+seed, optionally followed by macro names (``NAME`` or ``NAME=VALUE``) that
+are defined for that run, and the run is then named after them, for example
+``update+TB_TRANSMIT``. A run fails when it prints ``TEST FAILED``, ends
+with an error exit or prints no ``TEST PASSED`` line.
 
 Top-level tests
 ---------------
