@@ -41,9 +41,6 @@ Weaknesses
   ingress checker asserts.
 * The order in which the exact table picks between equal duplicate hits
   cannot be seen at its outputs, so no test checks it.
-* The top-level bench's ``drain`` can return while a header sits between its
-  capture and its queue. The tests that depend on the last header drain
-  twice.
 * A write-1-to-clear of an interrupt status bit in the same cycle as the
   hardware sets it is not tested at the top level, because that cycle cannot
   be chosen from the ports.

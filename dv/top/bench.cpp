@@ -618,15 +618,20 @@ bool Bench::wait_until(const std::function<bool()>& done, uint64_t limit, const 
 }
 
 void Bench::drain(uint64_t limit) {
+  // Require two quiet cycles in a row, because a header that has left the
+  // capture enters its queue one cycle later and looks idle in between
+  int quiet_cycles = 0;
   wait_until(
       [&] {
+        bool quiet = true;
         for (int w = 0; w < 2; ++w) {
           Instance& in = *inst[w];
           if (!in.ring.idle() || !in.mac[0].idle() || !in.mac[1].idle() ||
               !in.expected.empty() || in.ingress.waiting(0) || in.ingress.waiting(1))
-            return false;
+            quiet = false;
         }
-        return true;
+        quiet_cycles = quiet ? quiet_cycles + 1 : 0;
+        return quiet_cycles >= 2;
       },
       limit, "the bench to drain");
   run(8);

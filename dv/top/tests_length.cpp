@@ -163,7 +163,7 @@ void test_length_true(Bench& bench) {
       }
       bench.run(kLongSpacing / 3);
     }
-  settle(bench);
+  bench.drain();
 
   // Read counters and compare colors
   std::printf("counter reads and colors\n");
@@ -173,7 +173,7 @@ void test_length_true(Bench& bench) {
       check_length_stream(bench, in, kLengthStreams[s], samples[w][kLengthStreams[s].dport],
                           sent_bytes[w][s]);
   }
-  settle(bench);
+  bench.drain();
   check_reads_settled(bench);
 
   for (int w = 0; w < 2; ++w) {
@@ -308,7 +308,7 @@ void read_back_counters(Bench& bench, const std::vector<CounterId>* used,
     for (const CounterId& c : used[w]) read_counter(bench, in, c, false);
   }
   bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
-  settle(bench);
+  bench.drain();
   check_reads_settled(bench);
 }
 
@@ -327,7 +327,7 @@ void probe_meters(Bench& bench, const std::vector<int>& streams, int per_port,
           bench.inst[w]->send(f, p);
         }
   bench.wait_until([&] { return macs_idle(bench); }, 200000, "the probe frames");
-  settle(bench);
+  bench.drain();
 }
 
 void print_length_figures(Bench& bench) {
@@ -381,7 +381,7 @@ void one_by_one(Bench& bench, const std::vector<Frame>* frames, const int* strea
       if (i < frames[w].size())
         send_tallied(bench, *bench.inst[w], static_cast<int>(i % 2), streams[w], frames[w][i],
                      tallies);
-    settle(bench);
+    bench.drain();
   }
 }
 
@@ -457,7 +457,7 @@ void test_length_limits(Bench& bench) {
         send_tallied(bench, *bench.inst[w], p, kBothPortsStream,
                      bench.make_frame(length_frame(kBothPortsStream, length, p ? kShortIpv6 : kShortIp)),
                      tallies);
-    settle(bench);
+    bench.drain();
   }
 
   // Sweep the tlast across the lead D before the result
@@ -482,7 +482,7 @@ void test_length_limits(Bench& bench) {
       send_tallied(bench, in, k % 2, kLeadStream,
                    bench.make_frame(length_frame(kLeadStream, 64 * beats - 10, kShortIp)), tallies);
     }
-    settle(bench);
+    bench.drain();
   }
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -553,7 +553,7 @@ void test_length_line_rate(Bench& bench) {
       }
       bench.run(300 + bench.rng() % 200);
     }
-    settle(bench);
+    bench.drain();
     bench.run(1200);
   }
 
@@ -610,7 +610,7 @@ void test_length_reset(Bench& bench) {
     if (in.ingress.started[1] != 1)
       bench.error(std::string(in.name) + ": the frame after reset did not start at once");
     in.mac[1].paced = true;
-    settle(bench);
+    bench.drain();
     std::printf("  %s held %llu updates before the reset\n", in.name,
                 static_cast<unsigned long long>(held));
     if (held < 2) bench.error(std::string(in.name) + ": two updates were not held when the reset came");
@@ -625,7 +625,7 @@ void test_length_reset(Bench& bench) {
     }
     for (const CounterId& c : used[1 - victim]) read_counter(bench, other, c, false);
     wait_ring(bench, other);
-    settle(bench);
+    bench.drain();
 
     // Reload and run long frames again
     used[victim] = load_streams(bench, in, 2, limits_meter());
@@ -637,7 +637,7 @@ void test_length_reset(Bench& bench) {
           send_tallied(bench, *bench.inst[w], p, p,
                        bench.make_frame(length_frame(p, length, p ? kShortIpv6 : kShortIp)), tallies);
     bench.wait_until([&] { return macs_idle(bench); }, 100000, "the frames after reset");
-    settle(bench);
+    bench.drain();
   }
 
   probe_meters(bench, {0, 1}, 130, tallies);

@@ -50,12 +50,6 @@ void wait_ring(Bench& bench, Instance& in) {
 
 bool rings_idle(Bench& bench) { return bench.rx().ring.idle() && bench.tx().ring.idle(); }
 
-void settle(Bench& bench) {
-  bench.drain();
-  bench.run(DEF_SLOT_FRAME);
-  bench.drain();
-}
-
 void read_counter(Bench& bench, Instance& in, const CounterId& c, bool clear) {
   issue(bench, in, cnt_read_command(c.bank, c.index, clear));
 }
@@ -252,7 +246,7 @@ void slow_bucket_run(Bench& bench, int frames, uint64_t* next_ts, ColorLog* logs
     bench.run(200);
     *next_ts += 1000000;
   }
-  settle(bench);
+  bench.drain();
   for (int w = 0; w < 2; ++w) {
     const std::vector<int>& colors = logs[w].by_dport[kPortSlow];
     int green = 0;
@@ -291,7 +285,7 @@ void test_counters_meters(Bench& bench) {
     for (int p = 0; p < 2; ++p) offer_ports(bench, *bench.inst[w], p, 3000, {kPortOther});
   run_with_reads(bench, used, 12);
   bench.wait_until([&] { return macs_idle(bench); }, 100000, "the line-rate frames");
-  settle(bench);
+  bench.drain();
 
   std::printf("meters A, B, A at line rate, and the stage 1 meter override\n");
   for (int w = 0; w < 2; ++w) {
@@ -300,7 +294,7 @@ void test_counters_meters(Bench& bench) {
   }
   run_with_reads(bench, used, 12);
   bench.wait_until([&] { return macs_idle(bench); }, 100000, "the A, B, A frames");
-  settle(bench);
+  bench.drain();
 
   std::printf("long frames that fill the window at line rate\n");
   for (int w = 0; w < 2; ++w)
@@ -308,14 +302,14 @@ void test_counters_meters(Bench& bench) {
       offer_ports(bench, *bench.inst[w], p, 400, {kPortA, kPortB, kPortOther}, 200 + 40 * p);
   run_with_reads(bench, used, 6);
   bench.wait_until([&] { return macs_idle(bench); }, 100000, "the long frames");
-  settle(bench);
+  bench.drain();
 
   std::printf("a timestamp 500 ns behind the meter time keeps the meter time\n");
   for (int w = 0; w < 2; ++w) offer_ports(bench, *bench.inst[w], 0, 40, {kPortA});
   bench.run(40);
   bench.time_adjust -= 500;
   for (int w = 0; w < 2; ++w) offer_ports(bench, *bench.inst[w], 1, 40, {kPortA});
-  settle(bench);
+  bench.drain();
 
   uint64_t next_ts = bench.time_ns() + 1000000;
   slow_bucket_run(bench, 24, &next_ts, logs, "slow committed bucket");
@@ -329,7 +323,7 @@ void test_counters_meters(Bench& bench) {
   for (int w = 0; w < 2; ++w)
     for (const CounterId& c : used[w]) read_counter(bench, *bench.inst[w], c, false);
   bench.wait_until([&] { return rings_idle(bench); }, 100000, "the final reads");
-  settle(bench);
+  bench.drain();
   check_reads_settled(bench);
 
   std::printf("counters read 0 after a reset of the receive instance\n");
@@ -337,7 +331,7 @@ void test_counters_meters(Bench& bench) {
   bench.reset_instance(kReceive, 8);
   for (const CounterId& c : used[kReceive]) read_counter(bench, bench.rx(), c, false);
   wait_ring(bench, bench.rx());
-  settle(bench);
+  bench.drain();
   check_reads_settled(bench);
 
   for (int w = 0; w < 2; ++w) {
@@ -462,7 +456,7 @@ void test_rss(Bench& bench) {
       bench.inst[w]->send(bench.make_frame(s), p);
     }
   }
-  settle(bench);
+  bench.drain();
   for (int w = 0; w < 2; ++w) {
     if (vector_hash[w].size() != 2) bench.error("the published vector frames gave no results");
     for (const auto& h : vector_hash[w]) {
@@ -489,7 +483,7 @@ void test_rss(Bench& bench) {
     for (uint8_t& k : key) k = static_cast<uint8_t>(bench.rng());
     issue(bench, *bench.inst[w], rss_key_command(kContexts[3], kHashTypes[3], key));
   }
-  settle(bench);
+  bench.drain();
   print_post(bench);
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];

@@ -27,8 +27,6 @@ void wait_ring(Bench& bench, Instance& in);
 bool rings_idle(Bench& bench);
 bool macs_idle(Bench& bench);
 
-// Drain twice, because a header between its capture and its queue looks idle to the bench
-void settle(Bench& bench);
 void check_reads_settled(Bench& bench);
 void print_post(Bench& bench);
 
