@@ -283,6 +283,11 @@ rss          RSS_TABLE       context [5:0], group of 16  16 queues of 12 bits at
                              entries [8:6]
 ===========  ==============  ==========================  =========================================
 
+The fields of the LPM, range, counter, meter and RSS ops are named in
+``rtl/include/dfc_defs.vh`` (``DFC_UPD_LPM_*``, ``DFC_UPD_RNG_*``,
+``DFC_UPD_CNT_*``, ``DFC_UPD_MTR_*`` and ``DFC_UPD_RSS_*``), and the engine and
+the target units both use these names.
+
 The counter, meter and RSS ops do not use ``upd_vis_we`` or ``upd_stage``.
 The engine issues them in command order and does not hold them for a commit
 other than by that order. A CNT_READ completes with the response in
