@@ -186,7 +186,8 @@ void test_length_true(Bench& bench) {
                 static_cast<unsigned long long>(in.post.corrections),
                 static_cast<unsigned long long>(in.post.clipped_corrections));
     if (in.post.known_at_lookup + in.post.held_updates != 3 * kLongFrames)
-      bench.error(std::string(in.name) + ": the model did not follow every long frame to its tlast");
+      bench.error(std::string(in.name) +
+                  ": the model did not follow every long frame to its tlast");
     if (in.post.clipped_corrections)
       bench.error(std::string(in.name) +
                   ": a difference exceeded the tokens left, which the colors must not depend on");
@@ -277,10 +278,13 @@ void tally(std::map<int, StreamTally>* tallies, int stream, const Frame& f) {
   t.bytes += static_cast<uint64_t>(std::min<size_t>(f.packet.bytes.size(), kLengthLimit));
 }
 
-// Read every counter without clear, compare the stream counters with the tallies, then clear
-// and read zero
+int counter_key(const CounterId& c) { return c.bank * kCounters + c.index; }
+
+// Read every counter without clear, compare the stream counters with the tallies less what
+// earlier reads cleared, then clear and read zero
 void read_back_counters(Bench& bench, const std::vector<CounterId>* used,
-                        const std::map<int, StreamTally>* tallies) {
+                        const std::map<int, StreamTally>* tallies,
+                        const std::map<int, StreamTally>* cleared = nullptr) {
   std::printf("counters read back\n");
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -294,9 +298,14 @@ void read_back_counters(Bench& bench, const std::vector<CounterId>* used,
       wait_ring(bench, in);
       const bool is_shared = c.index == kSharedCounter;
       auto it = tallies[w].find(c.index - kStreamBase);
-      const StreamTally want = is_shared ? shared : it == tallies[w].end() ? StreamTally() : it->second;
+      StreamTally want = is_shared ? shared : it == tallies[w].end() ? StreamTally() : it->second;
+      if (cleared && cleared[w].count(counter_key(c))) {
+        want.packets -= cleared[w].at(counter_key(c)).packets;
+        want.bytes -= cleared[w].at(counter_key(c)).bytes;
+      }
       std::printf("  %s counter %d/%d: %llu packets %llu bytes, sent %llu packets %llu bytes\n",
-                  in.name, c.bank, c.index, static_cast<unsigned long long>(in.post.last_read_packets),
+                  in.name, c.bank, c.index,
+                  static_cast<unsigned long long>(in.post.last_read_packets),
                   static_cast<unsigned long long>(in.post.last_read_bytes),
                   static_cast<unsigned long long>(want.packets),
                   static_cast<unsigned long long>(want.bytes));
@@ -373,90 +382,83 @@ MeterConfig limits_meter() { return meter(0.001, 0.002, 15000, 30000, false, fal
 // estimate and the true length, so its color tells which length the meter used
 MeterConfig lead_meter() { return meter(0.001, 0.002, 1000, 30000, false, false); }
 
-void one_by_one(Bench& bench, const std::vector<Frame>* frames, const int* streams,
-                std::map<int, StreamTally>* tallies) {
-  size_t most = std::max(frames[0].size(), frames[1].size());
-  for (size_t i = 0; i < most; ++i) {
-    for (int w = 0; w < 2; ++w)
-      if (i < frames[w].size())
-        send_tallied(bench, *bench.inst[w], static_cast<int>(i % 2), streams[w], frames[w][i],
-                     tallies);
-    bench.drain();
+// Send one frame to each instance and let it finish alone, on the ports in turn
+void alone(Bench& bench, int stream, int length, int kind, std::map<int, StreamTally>* tallies,
+           bool error_on_last = false) {
+  static int turn = 0;
+  const int port = turn++ % 2;
+  for (int w = 0; w < 2; ++w) {
+    Frame f = bench.make_frame(length_frame(stream, length, static_cast<LengthKind>(kind)));
+    const int beats = (length + 63) / 64;
+    if (error_on_last) f.error_beat = beats - 1;
+    send_tallied(bench, *bench.inst[w], port, stream, f, tallies);
   }
+  bench.drain();
 }
 
 void test_length_limits(Bench& bench) {
   bench.power_up();
   std::vector<CounterId> used[2];
   std::map<int, StreamTally> tallies[2];
-  for (int w = 0; w < 2; ++w) used[w] = load_streams(bench, *bench.inst[w], kLimitStreams, limits_meter());
+  for (int w = 0; w < 2; ++w)
+    used[w] = load_streams(bench, *bench.inst[w], kLimitStreams, limits_meter());
   for (int w = 0; w < 2; ++w) wait_ring(bench, *bench.inst[w]);
   bench.run(200);
 
-  // Frames of 128 and 129 bytes of every kind, each alone
   std::printf("frames of 128 and 129 bytes, true, understated, overstated and non-IP\n");
   for (int length : {128, 129})
-    for (int kind = 0; kind < kKinds; ++kind) {
-      const int stream = kind == kNonIp ? 0 : kEdgeStream;
-      std::vector<Frame> frames[2];
-      for (int w = 0; w < 2; ++w)
-        frames[w].push_back(bench.make_frame(length_frame(stream, length, static_cast<LengthKind>(kind))));
-      const int streams[2] = {stream, stream};
-      one_by_one(bench, frames, streams, tallies);
-    }
+    for (int kind = 0; kind < kKinds; ++kind)
+      alone(bench, kind == kNonIp ? 0 : kEdgeStream, length, kind, tallies);
 
   std::printf("non-IP frames of 200, 1,514 and 9,000 bytes\n");
-  for (int length : {200, 1514, kJumbo}) {
-    std::vector<Frame> frames[2];
-    for (int w = 0; w < 2; ++w) frames[w].push_back(bench.make_frame(length_frame(0, length, kNonIp)));
-    const int streams[2] = {0, 0};
-    one_by_one(bench, frames, streams, tallies);
-  }
+  for (int length : {200, 1514, kJumbo}) alone(bench, 0, length, kNonIp, tallies);
 
   std::printf("9,000-byte frames of every kind\n");
   for (int kind = 0; kind < kKinds; ++kind) {
-    const int stream = kind == kNonIp ? 0 : kLongStream;
-    std::vector<Frame> frames[2];
-    for (int w = 0; w < 2; ++w)
-      frames[w].push_back(bench.make_frame(length_frame(stream, kJumbo, static_cast<LengthKind>(kind))));
-    const int streams[2] = {stream, stream};
     std::printf("  %s\n", kKindNames[kind]);
-    one_by_one(bench, frames, streams, tallies);
+    alone(bench, kind == kNonIp ? 0 : kLongStream, kJumbo, kind, tallies);
   }
 
   std::printf("frames of %d bytes, saturated at %d\n", kSaturating, kLengthLimit);
-  for (int kind : {kTrueIp, kShortIp, kNonIp}) {
-    const int stream = kind == kNonIp ? 0 : kSaturatedStream;
-    std::vector<Frame> frames[2];
-    for (int w = 0; w < 2; ++w)
-      frames[w].push_back(bench.make_frame(length_frame(stream, kSaturating, static_cast<LengthKind>(kind))));
-    const int streams[2] = {stream, stream};
-    one_by_one(bench, frames, streams, tallies);
+  for (int kind : {kTrueIp, kShortIp, kNonIp})
+    alone(bench, kind == kNonIp ? 0 : kSaturatedStream, kSaturating, kind, tallies);
+
+  // Configure the meter between a held packet's color and its charge, which the new buckets take
+  std::printf("a meter configured while its charge is held\n");
+  uint64_t results[2];
+  for (int w = 0; w < 2; ++w) {
+    results[w] = bench.inst[w]->results;
+    send_tallied(bench, *bench.inst[w], 0, kSaturatedStream,
+                 bench.make_frame(length_frame(kSaturatedStream, kJumbo, kShortIp)), tallies);
   }
+  bench.wait_until(
+      [&] { return bench.rx().results > results[0] && bench.tx().results > results[1]; }, 1000,
+      "the held headers' results");
+  for (int w = 0; w < 2; ++w)
+    issue(bench, *bench.inst[w],
+          mtr_config_command(kStreamBase + kSaturatedStream, limits_meter()));
+  bench.drain();
 
   // The error flag on the tlast beat, and on a beat after the window
   std::printf("frames with the error flag after the window\n");
-  for (int n = 0; n < 3; ++n) {
-    const int length = n ? kJumbo : 1514;
-    const int beats = (length + 63) / 64;
-    std::vector<Frame> frames[2];
-    for (int w = 0; w < 2; ++w) {
-      Frame f = bench.make_frame(length_frame(kErrorStream, length, kShortIp));
-      f.error_beat = n < 2 ? beats - 1 : 2 + static_cast<int>(bench.rng() % (beats - 3));
-      frames[w].push_back(f);
-    }
-    const int streams[2] = {kErrorStream, kErrorStream};
-    one_by_one(bench, frames, streams, tallies);
+  alone(bench, kErrorStream, 1514, kShortIp, tallies, true);
+  alone(bench, kErrorStream, kJumbo, kShortIp, tallies, true);
+  for (int w = 0; w < 2; ++w) {
+    Frame f = bench.make_frame(length_frame(kErrorStream, kJumbo, kShortIp));
+    f.error_beat = 2 + static_cast<int>(bench.rng() % 130);
+    send_tallied(bench, *bench.inst[w], 1, kErrorStream, f, tallies);
   }
+  bench.drain();
 
   // Both ports start a long frame in the same cycle, on one counter and one meter
   std::printf("long frames on both ports at once\n");
   for (int length : {kJumbo, 2000, kJumbo}) {
     for (int w = 0; w < 2; ++w)
       for (int p = 0; p < 2; ++p)
-        send_tallied(bench, *bench.inst[w], p, kBothPortsStream,
-                     bench.make_frame(length_frame(kBothPortsStream, length, p ? kShortIpv6 : kShortIp)),
-                     tallies);
+        send_tallied(
+            bench, *bench.inst[w], p, kBothPortsStream,
+            bench.make_frame(length_frame(kBothPortsStream, length, p ? kShortIpv6 : kShortIp)),
+            tallies);
     bench.drain();
   }
 
@@ -466,7 +468,8 @@ void test_length_limits(Bench& bench) {
   for (int w = 0; w < 2; ++w) {
     std::map<int, int>* log = &lead_colors[w];
     bench.inst[w]->on_result = [log](const Expected& e, const Result& got) {
-      if (hv_get(e.hv, DEF_HV_OUTER + DEF_L_DPORT, 2) == stream_port(kLeadStream)) ++(*log)[got.color];
+      if (hv_get(e.hv, DEF_HV_OUTER + DEF_L_DPORT, 2) == stream_port(kLeadStream))
+        ++(*log)[got.color];
     };
   }
   for (int k = 0; k < 24; ++k) {
@@ -478,7 +481,7 @@ void test_length_limits(Bench& bench) {
     bench.run(DEF_SLOT_FRAME);
     for (int w = 0; w < 2; ++w) {
       Instance& in = *bench.inst[w];
-      const int beats = in.latency - 12 + k;
+      const int beats = in.latency - 12 + k / 2;
       send_tallied(bench, in, k % 2, kLeadStream,
                    bench.make_frame(length_frame(kLeadStream, 64 * beats - 10, kShortIp)), tallies);
     }
@@ -539,17 +542,25 @@ void test_length_line_rate(Bench& bench) {
 
   const int rounds = 3;
   const int frames = 30;
+  std::map<int, StreamTally> cleared[2];
   for (int round = 0; round < rounds; ++round) {
-    std::printf("round %d: %d long frames per port at line rate, with counter reads\n", round,
-                frames);
+    std::printf("round %d: %d long frames per port at line rate, with counter reads and clears\n",
+                round, frames);
     for (int w = 0; w < 2; ++w)
       for (int p = 0; p < 2; ++p)
         for (int i = 0; i < frames; ++i)
           send_tallied(bench, *bench.inst[w], p, 0, random_long_frame(bench), tallies);
     for (int read = 0; !macs_idle(bench); ++read) {
+      const bool clear = read % 3 == 2;
       for (int w = 0; w < 2; ++w) {
         Instance& in = *bench.inst[w];
-        read_counter(bench, in, used[w][read % used[w].size()], false);
+        const CounterId c = used[w][read % used[w].size()];
+        read_counter(bench, in, c, clear);
+        wait_ring(bench, in);
+        if (clear) {
+          cleared[w][counter_key(c)].packets += in.post.last_read_packets;
+          cleared[w][counter_key(c)].bytes += in.post.last_read_bytes;
+        }
       }
       bench.run(300 + bench.rng() % 200);
     }
@@ -558,7 +569,7 @@ void test_length_line_rate(Bench& bench) {
   }
 
   probe_meters(bench, {0}, 250, tallies);
-  read_back_counters(bench, used, tallies);
+  read_back_counters(bench, used, tallies, cleared);
   for (int w = 0; w < 2; ++w) {
     const Instance& in = *bench.inst[w];
     require(bench, in, in.post.known_at_lookup > 0, "a long frame known at lookup");
@@ -613,7 +624,8 @@ void test_length_reset(Bench& bench) {
     bench.drain();
     std::printf("  %s held %llu updates before the reset\n", in.name,
                 static_cast<unsigned long long>(held));
-    if (held < 2) bench.error(std::string(in.name) + ": two updates were not held when the reset came");
+    if (held < 2)
+      bench.error(std::string(in.name) + ": two updates were not held when the reset came");
 
     // Counters read 0, and the other instance kept its own held updates
     for (const CounterId& c : used[victim]) {
@@ -635,7 +647,8 @@ void test_length_reset(Bench& bench) {
       for (int p = 0; p < 2; ++p)
         for (int length : {kJumbo, 1514, 3000})
           send_tallied(bench, *bench.inst[w], p, p,
-                       bench.make_frame(length_frame(p, length, p ? kShortIpv6 : kShortIp)), tallies);
+                       bench.make_frame(length_frame(p, length, p ? kShortIpv6 : kShortIp)),
+                       tallies);
     bench.wait_until([&] { return macs_idle(bench); }, 100000, "the frames after reset");
     bench.drain();
   }
