@@ -27,7 +27,8 @@ module dfc_resolve_checker #(
     input logic                  write_actions,
     input logic                  write_default,
     input logic                  ram_lookup,
-    input logic [`DFC_ACT_W-1:0] defaults     [2*`DFC_GROUPS]
+    input logic [           3:1] lookup_markers,
+    input logic [`DFC_ACT_W-1:0] defaults      [2*`DFC_GROUPS]
 );
 
   localparam int LAT = `DFC_RSV_LAT;
@@ -68,6 +69,14 @@ module dfc_resolve_checker #(
   end
 
   // Slot markers
+  markers_follow_lookup :
+  assert property (lookup_markers == lookup_history[2:0])
+  else begin
+    failures++;
+    $error("%m: lookup markers %b do not follow the lookups %b", lookup_markers,
+           lookup_history[2:0]);
+  end
+
   lookup_upd_exclusive :
   assert property (!(lookup && upd))
   else begin
@@ -163,24 +172,25 @@ endmodule
 bind dfc_resolve dfc_resolve_checker #(
     .STAGE(STAGE)
 ) u_resolve_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .lookup       (lookup),
-    .upd          (upd),
-    .ls           (ls),
-    .out_ls       (out_ls),
-    .upd_valid    (upd_valid),
-    .upd_target   (upd_target),
-    .upd_stage    (upd_stage),
-    .upd_op       (upd_op),
-    .upd_addr     (upd_addr),
-    .upd_ready    (upd_ready),
-    .upd_rsp_valid(upd_rsp_valid),
-    .upd_rsp_data (upd_rsp_data),
-    .view_copy    (view_copy),
-    .req_valid    (req_valid_reg),
-    .write_actions(write_actions),
-    .write_default(write_default),
-    .ram_lookup   (lookup_1_reg),
-    .defaults     (default_reg)
+    .clk           (clk),
+    .rst           (rst),
+    .lookup        (lookup),
+    .upd           (upd),
+    .ls            (ls),
+    .out_ls        (out_ls),
+    .upd_valid     (upd_valid),
+    .upd_target    (upd_target),
+    .upd_stage     (upd_stage),
+    .upd_op        (upd_op),
+    .upd_addr      (upd_addr),
+    .upd_ready     (upd_ready),
+    .upd_rsp_valid (upd_rsp_valid),
+    .upd_rsp_data  (upd_rsp_data),
+    .view_copy     (view_copy),
+    .req_valid     (req_valid_reg),
+    .write_actions (write_actions),
+    .write_default (write_default),
+    .ram_lookup    (lookup_1_reg),
+    .lookup_markers({lookup_3_reg, lookup_2_reg, lookup_1_reg}),
+    .defaults      (default_reg)
 );

@@ -9,6 +9,7 @@ dv/checkers/dfc_exact_checker.sv
 dv/checkers/dfc_wcam_checker.sv
 dv/checkers/dfc_wcam_segment_checker.sv
 dv/checkers/dfc_resolve_checker.sv
+dv/checkers/dfc_keybuild_checker.sv
 dv/checkers/dfc_rss_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv
 dv/checkers/dfc_update_checker.sv
