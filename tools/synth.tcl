@@ -10,6 +10,13 @@ foreach group {SIMPLE AO OA INVBUF SEQ} {
 foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
   read_liberty $lib_dir/$macro.lib
 }
+
+# Read the timing models of hard blocks laid out below this one
+if {[info exists ::env(SYNTH_LIBS)]} {
+  foreach lib $::env(SYNTH_LIBS) {
+    read_liberty $lib
+  }
+}
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 
@@ -56,6 +63,11 @@ for {set i 0} {$i < [llength $words]} {incr i} {
 }
 
 set read_options [list -top $top]
+if {[info exists ::env(SYNTH_BOXES)]} {
+  foreach module $::env(SYNTH_BOXES) {
+    lappend read_options -blackbox $module
+  }
+}
 foreach dir $includes {lappend read_options -include $dir}
 foreach define $defines {lappend read_options -define $define}
 foreach parameter $parameters {lappend read_options -parameter $parameter}

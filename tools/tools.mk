@@ -41,3 +41,13 @@ tool-versions:
 	@$(SYNTH) --version
 	@$(PNR) --version
 	@$(EQCHECK) --version
+
+# Lay out the block bottom-up with the stock flow, the router standing in
+# for OpenROAD
+PNR_LEVELS ?=
+
+.PHONY: pnr
+pnr:
+	@command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) is not installed"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no flow in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
+	OPENROAD_EXE=$$(command -v $(PNR)) pnr/run.sh $(BUILD)/pnr $(PNR_LEVELS)
