@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Layout summary table"""
+
+import argparse
+import sys
+from pathlib import Path
+
+FIELDS = [
+    ("design", str, "Design"),
+    ("cells", int, "Cells"),
+    ("macros", int, "Macros"),
+    ("cell_area_um2", float, "Cell area (um2)"),
+    ("core_area_um2", float, "Core area (um2)"),
+    ("die_area_um2", float, None),
+    ("utilization_pct", float, "Util. (%)"),
+    ("setup_wns_wc_ps", float, "WNS WC (ps)"),
+    ("setup_tns_wc_ps", float, "TNS WC (ps)"),
+    ("hold_wns_bc_ps", float, "Hold WNS BC (ps)"),
+    ("hold_tns_bc_ps", float, None),
+    ("setup_wns_bc_ps", float, None),
+    ("hold_wns_wc_ps", float, None),
+    ("unrouted_nets", int, "Unrouted"),
+    ("route_drc", int, "DRC"),
+    ("antenna_nets", int, "Antenna"),
+    ("power_wc_w", float, "Power WC (mW)"),
+]
+
+
+def read_summary(path):
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        if len(words) != 2:
+            raise ValueError(f"{path}:{number}: cannot parse '{line}'")
+        values[words[0]] = words[1]
+    summary = {}
+    for key, kind, _ in FIELDS:
+        if key not in values:
+            raise ValueError(f"{path}: no {key}")
+        summary[key] = kind(values[key])
+    extra = set(values) - {key for key, _, _ in FIELDS}
+    if extra:
+        raise ValueError(f"{path}: unknown {', '.join(sorted(extra))}")
+    return summary
+
+
+def failures(summary):
+    found = []
+    if summary["setup_wns_wc_ps"] < 0:
+        found.append("setup at WC")
+    if summary["hold_wns_bc_ps"] < 0:
+        found.append("hold at BC")
+    if summary["unrouted_nets"]:
+        found.append("unrouted nets")
+    if summary["route_drc"]:
+        found.append("router DRC")
+    if summary["antenna_nets"]:
+        found.append("antennas")
+    return found
+
+
+def cell(key, value):
+    if key == "power_wc_w":
+        return f"{value * 1000:.1f}"
+    if isinstance(value, float):
+        return f"{value:,.1f}"
+    if isinstance(value, int):
+        return f"{value:,}"
+    return value
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, type=Path)
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    parser.add_argument("levels", nargs="+")
+    args = parser.parse_args()
+
+    columns = [(key, title) for key, _, title in FIELDS if title]
+    rows = []
+    status = 0
+    for level in args.levels:
+        path = args.work / "reports" / args.platform / level / args.variant / "level_summary.rpt"
+        print(f"report: reading {path}")
+        if not path.is_file():
+            print(f"report: {level} has no summary, so it did not finish")
+            status = 1
+            continue
+        try:
+            summary = read_summary(path)
+        except ValueError as error:
+            print(f"report: {error}")
+            status = 1
+            continue
+        failed = failures(summary)
+        if failed:
+            print(f"report: {level} fails {', '.join(failed)}")
+            status = 1
+        rows.append([level] + [cell(key, summary[key]) for key, _ in columns] +
+                    ["fail" if failed else "pass"])
+
+    header = ["Level"] + [title for _, title in columns] + ["Result"]
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
+    if status:
+        print("report: layout FAILED")
+    else:
+        print("report: every level passed")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

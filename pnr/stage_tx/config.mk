@@ -1,0 +1,24 @@
+# Transmit stage: 10 segment columns and the exact tables
+export PLATFORM = asap7
+export DESIGN_NAME = dfc_stage
+export DESIGN_NICKNAME = stage_tx
+export BLOCKS = dfc_wcam_segment
+
+export SYNTH_NETLIST_FILES = $(DFC_NETLIST_DIR)/stage_tx/dfc_stage.v
+export SDC_FILE = $(DFC_PNR_DIR)/stage_rx/stage.sdc
+
+include $(dir $(DESIGN_CONFIG))../common.mk
+
+# SRAM macros of the exact tables and the wildcard action banks
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.60
+
+# Reach the segment columns from M7 and the SRAM macros from M5
+export PDN_TCL = $(DFC_PNR_DIR)/pdn_blocks.tcl
+
+# Place the macros in rows, the segments at the bottom and the SRAMs at the top
+export MACRO_PLACEMENT_TCL = $(DFC_PNR_DIR)/place_macros.tcl
