@@ -112,11 +112,11 @@ Formal proofs
 -------------
 
 You run the SymbiYosys proofs with ``make formal``, which prints one line per
-proof. Each unit has one harness and one ``.sby`` file in ``dv/formal/``, and
+proof. Each proof has one harness and one ``.sby`` file in ``dv/formal/``, and
 the solver works in ``build/formal/``. Every harness
 starts from reset, drives the unit from free inputs and may assert reset again
-in any cycle. The proofs are k-induction proofs with k = 4 unless a depth is
-given below, and each is given 100 s. A proof that fails, is left undecided
+in any cycle. The proofs are k-induction proofs with k = 4 unless another k
+or a bounded proof is given below, and each is given 100 s. A proof that fails, is left undecided
 or runs out of time fails the target. Each property is also written as a concurrent assertion in the unit's
 bound checker (the SVA twin), so it is checked in the simulation tests as well.
 
@@ -135,6 +135,23 @@ is proved with 256 rules (four positions and six segments), with k = 6. Its
 stride tiles are replaced by free read data, so every match vector and every
 update is covered, and the proof checks both encode levels against the
 vectors that reach them.
+
+The exact table is proved with four buckets per table, with k = 2. Its RAM
+reads and both hashes are replaced by free values, so the proof covers every
+bucket content and every pair of buckets, and the stash keeps its real
+registers. Headers and update markers come in separate cycles, as the slot
+schedule gives them. The harness compares the key of each lookup with every
+way read and every stash entry, keeps those visible in the header's epoch,
+and checks the result against them five cycles later. Invariants tie the
+harness's stages to the unit's stage 3 to 6 registers so that induction
+closes.
+
+The commit epoch is proved on the ingress ports by bounded model checking to
+a depth of 10 cycles from reset. The time bus never goes back, and a commit
+is armed only once the one before has switched, as the update engine orders
+them. The harness follows the latest commit from ``commit_valid`` to
+``commit_switch`` and keeps its state for the cycle in which each header is
+issued.
 
 Order, loss and duplication are proved by following one accepted entry,
 chosen freely by the solver. The harness counts the entries ahead of it and
@@ -190,6 +207,23 @@ dfc_wcam               A segment's hit and rule are the lowest     ``a_segment_l
 dfc_wcam               A lookup's hit and index come from the      ``a_position_lowest``
                        lowest position whose segment hits
                        (``wc_position_lowest``)
+dfc_exact              A lookup hits exactly when an entry holds   ``hit_is_visible_match``
+                       its key and is visible in its epoch
+                       (``ex_hit_visible``)
+dfc_exact              A hit gives the action of the first such    ``action_of_first_visible_match``
+                       entry (table 0 ways, table 1 ways, then
+                       the stash) (``ex_action_first_visible``)
+dfc_exact              Equal entries, such as both copies during   ``duplicate_gives_its_action``
+                       a move, give their action
+                       (``ex_duplicate_action``)
+dfc_ingress_epoch      A header issued during a commit gets the    ``epoch_new_at_commit_time``
+                       new epoch exactly when its timestamp is at
+                       or after the commit time
+                       (``ie_epoch_when_armed``)
+dfc_ingress_epoch      A header issued outside a commit gets the   ``epoch_active_outside_commit``
+                       active epoch (``ie_epoch_when_idle``)
+dfc_ingress_epoch      ``commit_switch`` comes only for an armed   ``switch_when_armed``
+                       commit (``ie_switch_when_armed``)
 =====================  ==========================================  =========================
 
 The pushes that the completion FIFO proof assumes to respect ``full`` are

@@ -39,7 +39,14 @@ module dfc_exact_checker #(
     input logic [                          7:0] s3_markers,
     input logic [                          3:0] s4_markers,
     input logic [                          8:0] rsp_markers,
-    input logic [                          2:0] hit_markers
+    input logic [                          2:0] hit_markers,
+    input logic                                 epoch,
+    input logic [            `DFC_EX_KEY_W-1:0] key,
+    input logic [  `DFC_EX_WAYS*`DFC_EXE_W-1:0] table0_word,
+    input logic [           2*`DFC_EX_WAYS-1:0] table0_vis,
+    input logic [  `DFC_EX_WAYS*`DFC_EXE_W-1:0] table1_word,
+    input logic [           2*`DFC_EX_WAYS-1:0] table1_vis,
+    input logic [          2*`DFC_EX_STASH-1:0] stash_vis
 );
 
   localparam int INDEX_W = $clog2(EX_BUCKETS);
@@ -241,6 +248,96 @@ module dfc_exact_checker #(
     $error("%m: stash hits with different actions %b", stash_match);
   end
 
+  // Carry each header's key and epoch to the compare cycle, and the entries
+  // that hold the key and are visible in its epoch on to the result
+  localparam int KEY_W = `DFC_EX_KEY_W;
+  localparam int CANDIDATES = 2 * WAYS + STASH;
+
+  logic [                 2:1] header_lookup;
+  logic [           KEY_W-1:0] header_key        [1:2];
+  logic [                 2:1] header_epoch;
+  logic [      CANDIDATES-1:0] visible_match;
+  logic [      CANDIDATES-1:0] visible_match_reg [3:5];
+  logic [CANDIDATES*ACT_W-1:0] visible_action;
+  logic [CANDIDATES*ACT_W-1:0] visible_action_reg[3:5];
+  logic                        actions_equal;
+  logic [           ACT_W-1:0] first_action;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      header_lookup <= '0;
+      for (int s = 3; s <= 5; s++) visible_match_reg[s] <= '0;
+    end else begin
+      header_lookup <= {header_lookup[1], lookup};
+      visible_match_reg[3] <= visible_match;
+      visible_match_reg[4] <= visible_match_reg[3];
+      visible_match_reg[5] <= visible_match_reg[4];
+    end
+    header_key[1] <= key;
+    header_key[2] <= header_key[1];
+    header_epoch <= {header_epoch[1], epoch};
+    visible_action_reg[3] <= visible_action;
+    visible_action_reg[4] <= visible_action_reg[3];
+    visible_action_reg[5] <= visible_action_reg[4];
+  end
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      visible_match[way] = header_lookup[2] &&
+          (table0_word[way*ENTRY_W+`DFC_EXE_KEY+:KEY_W] == header_key[2]) &&
+          table0_vis[2*way+header_epoch[2]];
+      visible_match[WAYS+way] = header_lookup[2] &&
+          (table1_word[way*ENTRY_W+`DFC_EXE_KEY+:KEY_W] == header_key[2]) &&
+          table1_vis[2*way+header_epoch[2]];
+      visible_action[way*ACT_W+:ACT_W] = table0_word[way*ENTRY_W+`DFC_EXE_ACT+:ACT_W];
+      visible_action[(WAYS+way)*ACT_W+:ACT_W] = table1_word[way*ENTRY_W+`DFC_EXE_ACT+:ACT_W];
+    end
+    for (int entry = 0; entry < STASH; entry++) begin
+      visible_match[2*WAYS+entry] = header_lookup[2] &&
+          (stash_entries[entry*ENTRY_W+`DFC_EXE_KEY+:KEY_W] == header_key[2]) &&
+          stash_vis[2*entry+header_epoch[2]];
+      visible_action[(2*WAYS+entry)*ACT_W+:ACT_W] =
+          stash_entries[entry*ENTRY_W+`DFC_EXE_ACT+:ACT_W];
+    end
+  end
+
+  always_comb begin
+    actions_equal = 1'b1;
+    first_action  = '0;
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (visible_match_reg[5][c]) first_action = visible_action_reg[5][c*ACT_W+:ACT_W];
+    end
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (visible_match_reg[5][c]) begin
+        actions_equal = actions_equal && (visible_action_reg[5][c*ACT_W+:ACT_W] == first_action);
+      end
+    end
+  end
+
+  // Hit select
+  hit_is_visible_match :
+  assert property (@(posedge clk) disable iff (rst) ex_hit == (|visible_match_reg[5]))
+  else begin
+    failures++;
+    $error("%m: hit %b, but visible matches %b", ex_hit, visible_match_reg[5]);
+  end
+
+  action_of_first_visible_match :
+  assert property (@(posedge clk) disable iff (rst) ex_hit |-> ex_action == first_action)
+  else begin
+    failures++;
+    $error("%m: action %h is not the action %h of the first visible match", ex_action,
+           first_action);
+  end
+
+  duplicate_gives_its_action :
+  assert property (@(posedge clk) disable iff (rst)
+      (|visible_match_reg[5]) && actions_equal |-> ex_action == first_action)
+  else begin
+    failures++;
+    $error("%m: visible matches with one action %h give %h", first_action, ex_action);
+  end
+
   // Outputs
   hit_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
@@ -308,5 +405,12 @@ bind dfc_exact dfc_exact_checker #(
     .s3_markers    ({s3_lookup_reg, s3_op_reg}),
     .s4_markers    ({s4_lookup_reg, s4_search_reg, s4_read_reg, s4_stash_read_reg}),
     .rsp_markers   ({s5_rsp_reg, s6_rsp_reg, s7_rsp_reg}),
-    .hit_markers   ({s5_stash_hit_reg, s6_hit_reg, s7_hit_reg})
+    .hit_markers   ({s5_stash_hit_reg, s6_hit_reg, s7_hit_reg}),
+    .epoch         (epoch),
+    .key           (key),
+    .table0_word   (table0_word),
+    .table0_vis    (table0_vis),
+    .table1_word   (table1_word),
+    .table1_vis    (table1_vis),
+    .stash_vis     (stash_vis)
 );

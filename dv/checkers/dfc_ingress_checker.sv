@@ -441,6 +441,52 @@ module dfc_ingress_checker #(
     $error("%m: commit_switch without an armed commit");
   end
 
+  // Follow the latest commit from its arming to its switch, and keep its
+  // state for the cycle in which a header is issued
+  logic                   latest_armed;
+  logic                   latest_new_epoch;
+  logic [`DFC_TIME_W-1:0] latest_time;
+  logic                   issued_armed;
+  logic                   issued_new_epoch;
+  logic                   issued_active;
+  logic [`DFC_TIME_W-1:0] issued_time;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      latest_armed     <= 1'b0;
+      latest_new_epoch <= 1'b1;
+    end else if (commit_valid) begin
+      latest_armed     <= 1'b1;
+      latest_new_epoch <= !active_epoch;
+      latest_time      <= commit_time;
+    end else if (commit_switch) begin
+      latest_armed <= 1'b0;
+    end
+    issued_armed     <= !rst && latest_armed;
+    issued_new_epoch <= latest_new_epoch;
+    issued_active    <= active_epoch;
+    issued_time      <= latest_time;
+  end
+
+  epoch_new_at_commit_time :
+  assert property (@(posedge clk) disable iff (rst) hdr_valid && issued_armed |->
+      (hdr_meta[`DFC_META_EPOCH] == issued_new_epoch) ==
+      (hdr_meta[`DFC_META_TS+:`DFC_TIME_W] >= issued_time))
+  else begin
+    failures++;
+    $error("%m: header of time %0d has epoch %0b during the commit at %0d",
+           hdr_meta[`DFC_META_TS+:`DFC_TIME_W], hdr_meta[`DFC_META_EPOCH], issued_time);
+  end
+
+  epoch_active_outside_commit :
+  assert property (@(posedge clk) disable iff (rst) hdr_valid && !issued_armed |->
+      hdr_meta[`DFC_META_EPOCH] == issued_active)
+  else begin
+    failures++;
+    $error("%m: header outside a commit has epoch %0b, active %0b", hdr_meta[`DFC_META_EPOCH],
+           issued_active);
+  end
+
   switch_is_pulse :
   assert property (@(posedge clk) disable iff (rst) commit_switch |=> !commit_switch)
   else begin

@@ -1,0 +1,34 @@
+# Exact table hit select proof, with four buckets per table and free hashes and RAM reads
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . -G EX_BUCKETS=4 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
+hierarchy -top dfc_exact_formal
+cutpoint -blackbox
+# Run the steps of prep but its first check, which takes minutes before the design is optimized
+proc
+flatten
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+memory_collect
+opt -noff -keepdc -fast
+
+[files]
+rtl/include/dfc_defs.vh
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_256x32.v
+rtl/ram/dfc_ram_sp.v
+rtl/core/dfc_crc.v
+rtl/core/dfc_exact_table.v
+rtl/core/dfc_exact_stash.v
+rtl/core/dfc_exact.v
+dv/formal/dfc_exact_formal.sv
