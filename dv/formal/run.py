@@ -92,7 +92,8 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--timeout", type=int, default=100, help="seconds for each proof")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1),
+                        help="proofs run at once, at most one per core so that each keeps its time")
     args = parser.parse_args()
 
     build = (ROOT / args.build).resolve()
