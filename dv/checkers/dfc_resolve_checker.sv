@@ -28,6 +28,8 @@ module dfc_resolve_checker #(
     input logic                  write_default,
     input logic                  ram_lookup,
     input logic [           3:1] lookup_markers,
+    input logic [           1:0] upd_vis_we,
+    input logic [`DFC_ACT_W-1:0] upd_action,
     input logic [`DFC_ACT_W-1:0] defaults      [2*`DFC_GROUPS]
 );
 
@@ -75,6 +77,32 @@ module dfc_resolve_checker #(
     failures++;
     $error("%m: lookup markers %b do not follow the lookups %b", lookup_markers,
            lookup_history[2:0]);
+  end
+
+  // A default write stores the request that was transferred
+  localparam int GROUP_W = $clog2(GROUPS);
+
+  logic [   GROUP_W-1:0] taken_group;
+  logic [           1:0] taken_vis_we;
+  logic [`DFC_ACT_W-1:0] taken_action;
+  logic                  default_written;
+
+  always_ff @(posedge clk) begin
+    if (upd_ready) begin
+      taken_group  <= upd_addr[GROUP_W-1:0];
+      taken_vis_we <= upd_vis_we;
+      taken_action <= upd_action;
+    end
+    default_written <= write_default && !rst;
+  end
+
+  default_write_stored :
+  assert property (default_written |->
+      (!taken_vis_we[0] || defaults[{1'b0, taken_group}] == taken_action) &&
+      (!taken_vis_we[1] || defaults[{1'b1, taken_group}] == taken_action))
+  else begin
+    failures++;
+    $error("%m: default of group %0d is not the transferred action %h", taken_group, taken_action);
   end
 
   lookup_upd_exclusive :
@@ -192,5 +220,7 @@ bind dfc_resolve dfc_resolve_checker #(
     .write_default (write_default),
     .ram_lookup    (lookup_1_reg),
     .lookup_markers({lookup_3_reg, lookup_2_reg, lookup_1_reg}),
+    .upd_vis_we    (upd_vis_we),
+    .upd_action    (upd_data[`DFC_ACT_W-1:0]),
     .defaults      (default_reg)
 );

@@ -558,6 +558,36 @@ module tb_core;
     cpl_ready[inst] = 1'b0;
   endtask
 
+  // DEFAULT of one group, answered once written
+  task automatic default_command(int inst, logic [15:0] tag, logic [1:0] stage, logic [3:0] group,
+                                 logic [95:0] action);
+    logic [255:0] beat;
+    beat = '0;
+    beat[7:0] = `DFC_OP_DEFAULT;
+    beat[15:8] = 8'd1;
+    beat[31:16] = tag;
+    beat[33:32] = stage;
+    beat[67:64] = group;
+    beat[191:96] = action;
+    @(negedge clk);
+    cmd_data[inst]  = beat;
+    cmd_last[inst]  = 1'b1;
+    cmd_valid[inst] = 1'b1;
+    do @(posedge clk); while (!cmd_ready[inst]);
+    @(negedge clk);
+    cmd_valid[inst] = 1'b0;
+    cmd_last[inst]  = 1'b0;
+    cpl_ready[inst] = 1'b1;
+    while (!cpl_valid[inst]) @(negedge clk);
+    if (cpl_data[inst][7:0] !== `DFC_OP_DEFAULT || cpl_data[inst][15:8] !== `DFC_ST_OK ||
+        cpl_data[inst][31:16] !== tag) begin
+      failures++;
+      $error("%s: DEFAULT completion %h", NAME[inst], cpl_data[inst][63:0]);
+    end
+    @(negedge clk);
+    cpl_ready[inst] = 1'b0;
+  endtask
+
   // COMMIT with time T, answered once the switch is done
   task automatic commit_command(int inst, logic [15:0] tag, logic [63:0] switch_time);
     logic [255:0] beat;
@@ -943,6 +973,19 @@ module tb_core;
     // Statistics
     $display("statistics");
     for (int inst = 0; inst < INSTANCES; inst++) check_statistics(inst);
+
+    // Start group defaults at every phase of the slot frame, so that some
+    // request reaches the bus in the cycle of its update slot. The writes go
+    // to the shadow epoch, which no later commit makes active.
+    $display("group defaults at every slot phase");
+    for (int delay = 0; delay < `DFC_SLOT_FRAME; delay++) begin
+      logic [95:0] action;
+      action = '0;
+      action[`DFC_ACT_MARK_V] = 1'b1;
+      action[`DFC_ACT_MARK+:32] = 32'(delay + 1);
+      repeat (delay) @(negedge clk);
+      default_command(0, 16'h4000 + 16'(delay), 2'(delay % STAGES[0]), 4'd15, action);
+    end
 
     for (int inst = 0; inst < INSTANCES; inst++) begin
       $display("%s: %0d results checked", NAME[inst], results_seen[inst]);
