@@ -370,6 +370,7 @@ void PostModel::meter_colors(int meter, uint64_t issue, uint64_t ts, int length,
                              std::string* error) {
   const MeterConfig& cfg = meter_cfg_[meter];
   size_t branches = 0;
+  bool in_doubt = false;
   for (const MeterBranch& branch : meters_[meter]) {
     std::vector<MeterCharge> forced;
     std::vector<MeterCharge> doubtful;
@@ -382,6 +383,7 @@ void PostModel::meter_colors(int meter, uint64_t issue, uint64_t ts, int length,
       else
         later.push_back(c);
     }
+    in_doubt = in_doubt || !doubtful.empty();
     if (doubtful.size() > kChargesInDoubt) {
       char msg[120];
       std::snprintf(msg, sizeof msg, "meter %d has %zu length charges in doubt, too many to check",
@@ -432,6 +434,7 @@ void PostModel::meter_colors(int meter, uint64_t issue, uint64_t ts, int length,
     }
   }
   most_branches = std::max(most_branches, branches);
+  if (in_doubt) ++colored_in_doubt;
   if (branches > kBranchLimit) {
     char msg[120];
     std::snprintf(msg, sizeof msg, "meter %d has %zu states in doubt, too many to follow", meter,
@@ -601,6 +604,7 @@ void PostModel::settle(uint64_t first_unchecked, std::vector<std::string>* error
       errors->push_back(msg);
       continue;
     }
+    if (!doubtful.empty()) ++reads_in_doubt;
     if (r.clear) {
       for (Hit& h : hits)
         if (h.settled < matched) h.cleared = true;

@@ -148,6 +148,8 @@ class PostModel {
   uint64_t known_at_lookup = 0;      // long frames counted and colored with their true length
   uint64_t held_updates = 0;         // long frames whose update waited for tlast
   size_t most_branches = 0;          // meter states in doubt at once
+  uint64_t reads_in_doubt = 0;       // counter reads with a held update in doubt
+  uint64_t colored_in_doubt = 0;     // headers colored with a meter charge in doubt
 
  private:
   struct Write {

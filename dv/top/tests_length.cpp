@@ -343,11 +343,14 @@ void print_length_figures(Bench& bench) {
   for (int w = 0; w < 2; ++w) {
     const PostModel& post = bench.inst[w]->post;
     std::printf("%s: %llu long frames known at lookup, %llu held to tlast, %llu meter differences "
-                "(%llu clipped), at most %zu meter states in doubt\n",
+                "(%llu clipped), at most %zu meter states in doubt, %llu headers colored and %llu "
+                "counter reads with a held update in doubt\n",
                 bench.inst[w]->name, static_cast<unsigned long long>(post.known_at_lookup),
                 static_cast<unsigned long long>(post.held_updates),
                 static_cast<unsigned long long>(post.corrections),
-                static_cast<unsigned long long>(post.clipped_corrections), post.most_branches);
+                static_cast<unsigned long long>(post.clipped_corrections), post.most_branches,
+                static_cast<unsigned long long>(post.colored_in_doubt),
+                static_cast<unsigned long long>(post.reads_in_doubt));
   }
   print_post(bench);
 }
