@@ -41,6 +41,7 @@ rtl/core/dfc_counter_bank.v
 rtl/core/dfc_meter_refill.v
 rtl/core/dfc_meter_bucket.v
 rtl/core/dfc_meter.v
+rtl/core/dfc_len_fix.v
 rtl/core/dfc_cntmtr.v
 rtl/core/dfc_result.v
 rtl/core/dfc_regs.v

@@ -3,8 +3,10 @@
 `include "dfc_defs.vh"
 
 module dfc_cntmtr_checker #(
-    parameter int TOK_W = 56,
-    parameter int BANKS = 4
+    parameter int TOK_W     = 56,
+    parameter int BANKS     = 4,
+    parameter int END_DEPTH = 20,
+    parameter int FILL_W    = 5
 ) (
     input logic clk,
     input logic rst,
@@ -29,15 +31,31 @@ module dfc_cntmtr_checker #(
     input logic [TOK_W-1:0] tc_new,
     input logic [TOK_W-1:0] tp_new,
     input logic [TOK_W-1:0] tc_full,
-    input logic [TOK_W-1:0] tp_full
+    input logic [TOK_W-1:0] tp_full,
+
+    input logic [       1:0] end_valid,
+    input logic [       1:0] end_push,
+    input logic [       1:0] end_pop,
+    input logic [FILL_W-1:0] end_fill0,
+    input logic [FILL_W-1:0] end_fill1,
+    input logic [       1:0] held,
+    input logic [       1:0] held_create,
+    input logic [       1:0] held_release,
+    input logic              fix_valid,
+    input logic              fix_meter_v,
+    input logic [       1:0] fix_color
 );
 
   localparam int RSP_LAT = 4;
   localparam int COLOR_LAT = `DFC_POST_LAT;
   localparam logic [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
 
-  int   failures = 0;
-  logic cnt_read;
+  int          failures = 0;
+  logic        cnt_read;
+  logic [FILL_W-1:0] end_fill[2];
+
+  assign end_fill[0] = end_fill0;
+  assign end_fill[1] = end_fill1;
 
   default clocking @(posedge clk);
   endclocking
@@ -123,6 +141,54 @@ module dfc_cntmtr_checker #(
     $error("%m: color %0d without a header %0d cycles earlier", out_color, COLOR_LAT);
   end
 
+  // Frame ends and held updates
+  for (genvar port = 0; port < 2; port++) begin : g_port
+    end_queue_room :
+    assert property (end_push[port] |-> end_fill[port] < END_DEPTH || end_pop[port])
+    else begin
+      failures++;
+      $error("%m: port %0d frame end queue overflows at %0d entries", port, END_DEPTH);
+    end
+
+    end_queue_fill :
+    assert property (end_fill[port] <= END_DEPTH)
+    else begin
+      failures++;
+      $error("%m: port %0d frame end queue holds %0d entries", port, end_fill[port]);
+    end
+
+    // The previous held update of a port is made before its next header
+    // without a known length arrives
+    one_held_per_port :
+    assert property (held_create[port] |-> !held[port])
+    else begin
+      failures++;
+      $error("%m: port %0d holds a second update", port);
+    end
+
+    release_only_held :
+    assert property (held_release[port] |-> held[port])
+    else begin
+      failures++;
+      $error("%m: port %0d made an update it does not hold", port);
+    end
+  end
+
+  fix_in_free_cycle :
+  assert property (fix_valid |-> !in_valid && !in_upd && held_release != 2'b11)
+  else begin
+    failures++;
+    $error("%m: a held update took a cycle with a header or update slot");
+  end
+
+  charge_green_or_yellow :
+  assert property (fix_valid && fix_meter_v |->
+      fix_color == `DFC_COLOR_GREEN || fix_color == `DFC_COLOR_YELLOW)
+  else begin
+    failures++;
+    $error("%m: charge for a packet of color %0d", fix_color);
+  end
+
   // Bucket limits
   tokens_under_cap :
   assert property (token_step |-> tc_new <= tc_full && tp_new <= tp_full)
@@ -134,7 +200,9 @@ module dfc_cntmtr_checker #(
 endmodule
 
 bind dfc_cntmtr dfc_cntmtr_checker #(
-    .BANKS(BANKS)
+    .BANKS    (BANKS),
+    .END_DEPTH(END_DEPTH),
+    .FILL_W   ($clog2(END_DEPTH) + 1)
 ) u_cntmtr_checker (
     .clk           (clk),
     .rst           (rst),
@@ -155,5 +223,16 @@ bind dfc_cntmtr dfc_cntmtr_checker #(
     .tc_new        (u_meter.tc_new_6),
     .tp_new        (u_meter.tp_new_6),
     .tc_full       (u_meter.tc_full_6),
-    .tp_full       (u_meter.tp_full_6)
+    .tp_full       (u_meter.tp_full_6),
+    .end_valid     (end_valid),
+    .end_push      ({u_len_fix.g_port[1].push, u_len_fix.g_port[0].push}),
+    .end_pop       ({u_len_fix.g_port[1].pop, u_len_fix.g_port[0].pop}),
+    .end_fill0     (u_len_fix.g_port[0].fill_reg),
+    .end_fill1     (u_len_fix.g_port[1].fill_reg),
+    .held          ({u_len_fix.g_port[1].held_reg, u_len_fix.g_port[0].held_reg}),
+    .held_create   (u_len_fix.create),
+    .held_release  (u_len_fix.release_port),
+    .fix_valid     (fix_valid),
+    .fix_meter_v   (fix_meter_v),
+    .fix_color     (fix_color)
 );

@@ -29,7 +29,9 @@ module dfc_core_checker #(
     input logic                   cmp_rsp_valid,
     input logic [ NUM_STAGES-1:0] stage_rsp_valid,
     input logic                   rss_rsp_valid,
-    input logic                   cntmtr_rsp_valid
+    input logic                   cntmtr_rsp_valid,
+    input logic [            1:0] held_ready,
+    input logic [            1:0] held_release
 );
 
   // The issue register holds a header one cycle after acceptance
@@ -86,6 +88,19 @@ module dfc_core_checker #(
           $error("%m: frame error result seq %0d is not a drop", due.seq);
         end
       end
+    end
+  end
+
+  // A held counter update finds a cycle free of headers within five cycles.
+  // Port p's own lookup slots carry nothing while its frame is open, and port
+  // 0 goes first.
+  for (genvar port = 0; port < 2; port++) begin : g_held
+    held_update_made :
+    assert property (@(posedge clk) disable iff (rst)
+        held_ready[port] && !$past(held_ready[port]) |-> ##[0:5] held_release[port])
+    else begin
+      failures++;
+      $error("%m: port %0d held update not made within five cycles", port);
     end
   end
 
@@ -207,5 +222,7 @@ bind dfc_core dfc_core_checker #(
     .cmp_rsp_valid   (cmp_rsp_valid),
     .stage_rsp_valid (stage_rsp_valid),
     .rss_rsp_valid   (rss_rsp_valid),
-    .cntmtr_rsp_valid(cntmtr_rsp_valid)
+    .cntmtr_rsp_valid(cntmtr_rsp_valid),
+    .held_ready      (u_cntmtr.u_len_fix.ready),
+    .held_release    (u_cntmtr.u_len_fix.release_port)
 );

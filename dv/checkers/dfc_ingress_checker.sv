@@ -40,7 +40,17 @@ module dfc_ingress_checker #(
     input logic [        COUNT_W-1:0] queue_count1,
     input logic [`DFC_SLOT_POS_W-1:0] slot_pos,
     input logic                       slot_upd,
-    input logic                       slot_port
+    input logic                       slot_port,
+    input logic                       por,
+    input logic                       s_port0_tvalid,
+    input logic [    `DFC_KEEP_W-1:0] s_port0_tkeep,
+    input logic                       s_port0_tlast,
+    input logic                       s_port1_tvalid,
+    input logic [    `DFC_KEEP_W-1:0] s_port1_tkeep,
+    input logic                       s_port1_tlast,
+    input logic [                1:0] end_valid,
+    input logic [     `DFC_LEN_W-1:0] end_len0,
+    input logic [     `DFC_LEN_W-1:0] end_len1
 );
 
   localparam int DEPTH = `DFC_HDR_QDEPTH;
@@ -415,6 +425,65 @@ module dfc_ingress_checker #(
     $error("%m: outputs not idle after reset");
   end
 
+  // Frame ends: the kept bytes of every beat, saturated, reported a cycle
+  // after the tlast of each frame whose header was queued past the window
+  localparam int LEN_MAX = (1 << `DFC_LEN_W) - 1;
+
+  logic [1:0] tap_valid;
+  logic [1:0] tap_last;
+  logic [`DFC_KEEP_W-1:0] tap_keep[2];
+  logic [1:0] in_frame_model;
+  int length_model[2];
+  logic [1:0] owed_model;
+  logic [1:0] end_expected;
+  int end_len_expected[2];
+  logic tracking = 1'b0;
+
+  assign tap_valid = {s_port1_tvalid, s_port0_tvalid};
+  assign tap_last = {s_port1_tlast, s_port0_tlast};
+  assign tap_keep[0] = s_port0_tkeep;
+  assign tap_keep[1] = s_port1_tkeep;
+
+  always @(posedge clk) begin
+    if (por) tracking <= 1'b1;
+    for (int port = 0; port < 2; port++) begin
+      int length;
+      length = (in_frame_model[port] ? length_model[port] : 0) + $countones(tap_keep[port]);
+      if (length > LEN_MAX) length = LEN_MAX;
+      if (tap_valid[port]) length_model[port] <= length;
+      if (por) in_frame_model[port] <= 1'b0;
+      else if (tap_valid[port]) in_frame_model[port] <= !tap_last[port];
+
+      end_expected[port] <= !rst && tap_valid[port] && tap_last[port] && owed_model[port];
+      end_len_expected[port] <= length;
+      if (rst) begin
+        owed_model[port] <= 1'b0;
+      end else if (cap_done[port] && !queue_refused[port] &&
+                   !(port == 0 ? cap_meta0[`DFC_META_ENDED] : cap_meta1[`DFC_META_ENDED])) begin
+        owed_model[port] <= 1'b1;
+      end else if (tap_valid[port] && tap_last[port]) begin
+        owed_model[port] <= 1'b0;
+      end
+    end
+  end
+
+  end_reported :
+  assert property (@(posedge clk) disable iff (rst || !tracking) end_valid == end_expected)
+  else begin
+    failures++;
+    $error("%m: frame ends %b, expected %b", end_valid, end_expected);
+  end
+
+  end_length :
+  assert property (@(posedge clk) disable iff (rst)
+      (!end_valid[0] || end_len0 == end_len_expected[0]) &&
+      (!end_valid[1] || end_len1 == end_len_expected[1]))
+  else begin
+    failures++;
+    $error("%m: frame end lengths %0d and %0d, expected %0d and %0d", end_len0, end_len1,
+           end_len_expected[0], end_len_expected[1]);
+  end
+
   // Commit handshake
   commit_not_rearmed :
   assert property (@(posedge clk) disable iff (rst) commit_valid |-> !armed_model)
@@ -531,6 +600,16 @@ bind dfc_ingress dfc_ingress_checker u_ingress_checker (
     .queue_count0 (u_queue0.count_reg),
     .queue_count1 (u_queue1.count_reg),
     .slot_pos     (slot_pos_reg),
-    .slot_upd     (slot_upd),
-    .slot_port    (slot_port)
+    .slot_upd      (slot_upd),
+    .slot_port     (slot_port),
+    .por           (por),
+    .s_port0_tvalid(s_port0_tvalid),
+    .s_port0_tkeep (s_port0_tkeep),
+    .s_port0_tlast (s_port0_tlast),
+    .s_port1_tvalid(s_port1_tvalid),
+    .s_port1_tkeep (s_port1_tkeep),
+    .s_port1_tlast (s_port1_tlast),
+    .end_valid     (end_valid),
+    .end_len0      (end_len0),
+    .end_len1      (end_len1)
 );

@@ -39,6 +39,9 @@ module dfc_ingress_formal (
   logic [            1:0] ev_accepted;
   logic [            1:0] ev_overflow;
   logic [            1:0] ev_frame_err;
+  logic [            1:0] end_valid;
+  logic [ `DFC_LEN_W-1:0] end_len0;
+  logic [ `DFC_LEN_W-1:0] end_len1;
 
   logic                   first_reg = 1'b1;
   logic [      POS_W-1:0] pos_reg;
@@ -78,7 +81,10 @@ module dfc_ingress_formal (
       .ev_started    (ev_started),
       .ev_accepted   (ev_accepted),
       .ev_overflow   (ev_overflow),
-      .ev_frame_err  (ev_frame_err)
+      .ev_frame_err  (ev_frame_err),
+      .end_valid     (end_valid),
+      .end_len0      (end_len0),
+      .end_len1      (end_len1)
   );
 
   // Start from reset

@@ -6,7 +6,8 @@ module dfc_cntmtr #(
     parameter DIRECTION = 0,
     parameter BANKS     = 4,
     parameter COUNTERS  = 4096,
-    parameter METERS    = 1024
+    parameter METERS    = 1024,
+    parameter L         = 60
 ) (
     input wire clk,
     input wire rst,
@@ -19,6 +20,10 @@ module dfc_cntmtr #(
     input wire [  `DFC_LS_W-1:0] in_ls,
     input wire [  `DFC_HV_W-1:0] in_hv,
     input wire [          127:0] dscp_color,
+
+    input wire [           1:0] end_valid,
+    input wire [`DFC_LEN_W-1:0] end_len0,
+    input wire [`DFC_LEN_W-1:0] end_len1,
 
     output wire [1:0] out_color,
     output wire       out_meter_drop,
@@ -43,6 +48,10 @@ module dfc_cntmtr #(
   localparam LEN_W = `DFC_LEN_W;
   localparam COUNT_W = 64;
   localparam RSP_USED_W = 2 * COUNT_W;
+
+  // A port's long frames end at least three cycles apart, and an end waits at
+  // most L - 2 cycles for its header
+  localparam END_DEPTH = (L + 1) / 3;
 
   // Update fields
   localparam UPD_CNT_BANK = 12;
@@ -69,6 +78,21 @@ module dfc_cntmtr #(
   wire    [   COUNT_W-1:0] bank_bytes     [0:BANKS-1];
   reg     [RSP_USED_W-1:0] rsp_data;
 
+  // Length correction
+  wire    [     BANKS-1:0] hdr_count;
+  wire    [BANKS*INDEX_W-1:0] hdr_index;
+  wire                     hdr_meter_v;
+  wire    [     LEN_W-1:0] hdr_len;
+  wire                     hdr_hold;
+  wire                     fix_valid;
+  wire    [     BANKS-1:0] fix_count;
+  wire    [BANKS*INDEX_W-1:0] fix_index;
+  wire    [     LEN_W-1:0] fix_len;
+  wire                     fix_meter_v;
+  wire    [   METER_W-1:0] fix_meter;
+  wire    [           1:0] fix_color;
+  wire    [       LEN_W:0] fix_delta;
+
   integer                  b;
   genvar g;
 
@@ -81,22 +105,64 @@ module dfc_cntmtr #(
   // Skip frame-error headers
   assign header = in_valid && !in_meta[`DFC_META_FRAME_ERR];
 
+  // Counters and meter named by the header
+  for (g = 0; g < BANKS; g = g + 1) begin : g_slot
+    assign hdr_count[g] = header && in_ls[`DFC_LS_CNT_V+g];
+    assign hdr_index[INDEX_W*g+:INDEX_W] = in_ls[`DFC_LS_CNT+`DFC_LS_CNT_IDX_W*g+:INDEX_W];
+  end
+
+  assign hdr_meter_v = header && in_ls[`DFC_LS_MTR_V];
+
+  // Match frame ends to headers and hold the updates of open frames
+  dfc_len_fix #(
+      .BANKS   (BANKS),
+      .COUNTERS(COUNTERS),
+      .METERS  (METERS),
+      .DEPTH   (END_DEPTH)
+  ) u_len_fix (
+      .clk        (clk),
+      .rst        (rst),
+      .in_valid   (in_valid),
+      .in_upd     (in_upd),
+      .in_port    (in_meta[`DFC_META_PORT]),
+      .in_ended   (in_meta[`DFC_META_ENDED]),
+      .in_len     (in_meta[`DFC_META_LEN+:LEN_W]),
+      .in_count   (hdr_count),
+      .in_index   (hdr_index),
+      .in_meter_v (hdr_meter_v),
+      .in_meter   (in_ls[`DFC_LS_MTR+:METER_W]),
+      .in_color   (out_color),
+      .end_valid  (end_valid),
+      .end_len0   (end_len0),
+      .end_len1   (end_len1),
+      .hdr_len    (hdr_len),
+      .hdr_hold   (hdr_hold),
+      .fix_valid  (fix_valid),
+      .fix_count  (fix_count),
+      .fix_index  (fix_index),
+      .fix_len    (fix_len),
+      .fix_meter_v(fix_meter_v),
+      .fix_meter  (fix_meter),
+      .fix_color  (fix_color),
+      .fix_delta  (fix_delta)
+  );
+
   // Counter banks
   for (g = 0; g < BANKS; g = g + 1) begin : g_bank
     dfc_counter_bank #(
         .COUNTERS(COUNTERS)
     ) u_bank (
-        .clk(clk),
-        .rst(rst),
-        .in_count(header && in_ls[`DFC_LS_CNT_V+g]),
-        .in_read(cnt_read && (read_bank == g)),
-        .in_clear(upd_data[UPD_CNT_CLEAR]),
+        .clk        (clk),
+        .rst        (rst),
+        .in_count   (fix_valid ? fix_count[g] : (hdr_count[g] && !hdr_hold)),
+        .in_read    (cnt_read && (read_bank == g)),
+        .in_clear   (upd_data[UPD_CNT_CLEAR]),
         .in_index   (cnt_read ? upd_addr[INDEX_W-1:0] :
-            in_ls[`DFC_LS_CNT+`DFC_LS_CNT_IDX_W*g+:INDEX_W]),
-        .in_len(in_meta[`DFC_META_LEN+:LEN_W]),
-        .rsp_valid(bank_rsp_valid[g]),
+            fix_valid ? fix_index[INDEX_W*g+:INDEX_W] : hdr_index[INDEX_W*g+:INDEX_W]),
+        .in_len     (fix_valid ? fix_len : hdr_len),
+        .rsp_valid  (bank_rsp_valid[g]),
         .rsp_packets(bank_packets[g]),
-        .rsp_bytes(bank_bytes[g])
+        .rsp_bytes  (bank_bytes[g])
     );
   end
 
@@ -124,11 +190,15 @@ module dfc_cntmtr #(
       .clk         (clk),
       .rst         (rst),
       .time_ns     (time_ns),
-      .in_valid    (header && in_ls[`DFC_LS_MTR_V]),
+      .in_valid    (hdr_meter_v),
       .in_meter    (in_ls[`DFC_LS_MTR+:METER_W]),
       .in_ts       (in_meta[`DFC_META_TS+:`DFC_TIME_W]),
-      .in_len      (in_meta[`DFC_META_LEN+:LEN_W]),
+      .in_len      (hdr_len),
       .in_pre_color(pre_color),
+      .fix_valid   (fix_valid && fix_meter_v),
+      .fix_meter   (fix_meter),
+      .fix_color   (fix_color),
+      .fix_delta   (fix_delta),
       .cfg_valid   (mtr_write),
       .cfg_meter   (upd_addr[METER_W-1:0]),
       .cfg_cir     (upd_data[UPD_MTR_CIR+:32]),
@@ -153,8 +223,8 @@ module dfc_cntmtr #(
     upd_data[`DFC_UPD_DATA_W-1:UPD_MTR_ENABLE+1],
     upd_addr[`DFC_UPD_ADDR_W-1:UPD_CNT_BANK+BANK_W],
     in_meta[`DFC_META_W-1:`DFC_META_LEN+LEN_W],
-    in_meta[`DFC_META_LEN-1:`DFC_META_FRAME_ERR+1],
-    in_meta[`DFC_META_TS-1:0],
+    in_meta[`DFC_META_LEN-1:`DFC_META_ENDED+1],
+    in_meta[`DFC_META_TS-1:`DFC_META_PORT+1],
     in_ls[`DFC_LS_MTR_V-1:0],
     in_ls[`DFC_LS_CNT_V-1:`DFC_LS_MTR+METER_W],
     in_hv[`DFC_HV_W-1:DSCP_BIT+6],

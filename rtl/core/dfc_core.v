@@ -64,6 +64,9 @@ module dfc_core #(
   wire    [                 1:0] ev_accepted;
   wire    [                 1:0] ev_overflow;
   wire    [                 1:0] ev_frame_err;
+  wire    [                 1:0] end_valid;
+  wire    [      `DFC_LEN_W-1:0] end_len0;
+  wire    [      `DFC_LEN_W-1:0] end_len1;
 
   // Parser to compress
   wire                           parse_valid;
@@ -198,7 +201,10 @@ module dfc_core #(
       .ev_started    (ev_started),
       .ev_accepted   (ev_accepted),
       .ev_overflow   (ev_overflow),
-      .ev_frame_err  (ev_frame_err)
+      .ev_frame_err  (ev_frame_err),
+      .end_valid     (end_valid),
+      .end_len0      (end_len0),
+      .end_len1      (end_len1)
   );
 
   // Header vector
@@ -367,7 +373,8 @@ module dfc_core #(
 
   // Counters and meters
   dfc_cntmtr #(
-      .DIRECTION(DIRECTION)
+      .DIRECTION(DIRECTION),
+      .L        (L)
   ) u_cntmtr (
       .clk           (clk),
       .rst           (rst),
@@ -378,6 +385,9 @@ module dfc_core #(
       .in_ls         (chain_ls[NUM_STAGES]),
       .in_hv         (chain_hv[NUM_STAGES]),
       .dscp_color    (dscp_color),
+      .end_valid     (end_valid),
+      .end_len0      (end_len0),
+      .end_len1      (end_len1),
       .out_color     (meter_color),
       .out_meter_drop(meter_drop),
       .upd_valid     (upd_valid),

@@ -28,7 +28,10 @@ module dfc_ingress (
     output wire [            1:0] ev_started,
     output wire [            1:0] ev_accepted,
     output wire [            1:0] ev_overflow,
-    output wire [            1:0] ev_frame_err
+    output wire [            1:0] ev_frame_err,
+    output wire [            1:0] end_valid,
+    output wire [ `DFC_LEN_W-1:0] end_len0,
+    output wire [ `DFC_LEN_W-1:0] end_len1
 );
 
   // Capture outputs
@@ -38,6 +41,8 @@ module dfc_ingress (
   wire [    `DFC_META_W-1:0] cap_meta          [0:1];
   wire [                1:0] cap_busy;
   wire [    `DFC_TIME_W-1:0] cap_busy_ts       [0:1];
+  wire [                1:0] cap_end;
+  wire [     `DFC_LEN_W-1:0] cap_end_len       [0:1];
 
   // Queue outputs
   wire [                1:0] queue_refused;
@@ -78,6 +83,10 @@ module dfc_ingress (
   reg  [                1:0] ev_overflow_reg;
   reg  [                1:0] ev_frame_err_reg;
 
+  // Frame end reports
+  reg  [                1:0] end_valid_reg;
+  reg  [     `DFC_LEN_W-1:0] end_len_reg       [0:1];
+
   // Port 0 capture and queue
   dfc_tap_capture #(
       .PORT(0)
@@ -91,12 +100,15 @@ module dfc_ingress (
       .s_tkeep    (s_port0_tkeep),
       .s_tlast    (s_port0_tlast),
       .s_tuser    (s_port0_tuser),
+      .hdr_refused(queue_refused[0]),
       .frame_start(frame_start[0]),
       .hdr_done   (cap_done[0]),
       .hdr_data   (cap_data[0]),
       .hdr_meta   (cap_meta[0]),
       .busy       (cap_busy[0]),
-      .busy_ts    (cap_busy_ts[0])
+      .busy_ts    (cap_busy_ts[0]),
+      .frame_end  (cap_end[0]),
+      .frame_len  (cap_end_len[0])
   );
 
   dfc_hdr_queue u_queue0 (
@@ -128,12 +140,15 @@ module dfc_ingress (
       .s_tkeep    (s_port1_tkeep),
       .s_tlast    (s_port1_tlast),
       .s_tuser    (s_port1_tuser),
+      .hdr_refused(queue_refused[1]),
       .frame_start(frame_start[1]),
       .hdr_done   (cap_done[1]),
       .hdr_data   (cap_data[1]),
       .hdr_meta   (cap_meta[1]),
       .busy       (cap_busy[1]),
-      .busy_ts    (cap_busy_ts[1])
+      .busy_ts    (cap_busy_ts[1]),
+      .frame_end  (cap_end[1]),
+      .frame_len  (cap_end_len[1])
   );
 
   dfc_hdr_queue u_queue1 (
@@ -239,6 +254,24 @@ module dfc_ingress (
     end
   end
 
+  // Report the end of each frame that owes one
+  always @(posedge clk) begin
+    if (rst) begin
+      end_valid_reg <= 2'b00;
+    end else begin
+      end_valid_reg <= cap_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_end[0]) begin
+      end_len_reg[0] <= cap_end_len[0];
+    end
+    if (cap_end[1]) begin
+      end_len_reg[1] <= cap_end_len[1];
+    end
+  end
+
   assign commit_switch = commit_switch_reg;
   assign active_epoch  = active_reg;
   assign hdr_valid     = hdr_valid_reg;
@@ -249,5 +282,8 @@ module dfc_ingress (
   assign ev_accepted   = ev_accepted_reg;
   assign ev_overflow   = ev_overflow_reg;
   assign ev_frame_err  = ev_frame_err_reg;
+  assign end_valid     = end_valid_reg;
+  assign end_len0      = end_len_reg[0];
+  assign end_len1      = end_len_reg[1];
 
 endmodule

@@ -16,6 +16,11 @@ module dfc_meter #(
     input wire [    `DFC_LEN_W-1:0] in_len,
     input wire [               1:0] in_pre_color,
 
+    input wire                      fix_valid,
+    input wire [$clog2(METERS)-1:0] fix_meter,
+    input wire [               1:0] fix_color,
+    input wire [      `DFC_LEN_W:0] fix_delta,
+
     input wire                      cfg_valid,
     input wire [$clog2(METERS)-1:0] cfg_meter,
     input wire [              31:0] cfg_cir,
@@ -71,11 +76,15 @@ module dfc_meter #(
   // Per-stage marks and fields
   reg     [ LAST_STAGE:1] charge_reg;
   reg     [ LAST_STAGE:1] init_reg;
+  reg     [ LAST_STAGE:1] fix_reg;
   wire    [ LAST_STAGE:1] active;
   reg     [  METER_W-1:0] meter_reg              [              1:LAST_STAGE];
   reg     [   TIME_W-1:0] ts_reg                 [              1:TIME_STAGE];
   reg     [   TIME_W-1:0] last_reg               [TIME_STAGE+1:TIME_FWD_LAST];
-  reg     [    LEN_W-1:0] len_reg                [             1:TOKEN_STAGE];
+  reg     [    LEN_W-1:0] len_c_reg              [             1:TOKEN_STAGE];
+  reg     [    LEN_W-1:0] len_p_reg              [             1:TOKEN_STAGE];
+  reg     [    LEN_W-1:0] refund_c_reg           [           1:TOKEN_STAGE-1];
+  reg     [    LEN_W-1:0] refund_p_reg           [           1:TOKEN_STAGE-1];
   reg     [          1:0] pre_reg                [             1:TOKEN_STAGE];
   reg     [    CFG_W-1:0] cfg_reg                [             2:TOKEN_STAGE];
   reg     [    TOK_W-1:0] tc_ram_reg             [           2:TOKEN_STAGE-1];
@@ -84,6 +93,12 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] tp_reg                 [    WRITE_STAGE:LAST_STAGE];
   reg     [    TOK_W-1:0] tc_loop_reg;
   reg     [    TOK_W-1:0] tp_loop_reg;
+
+  // Charge of a frame's length difference
+  wire    [      METER_W-1:0] op_meter;
+  wire                        fix_green;
+  wire                        fix_more;
+  wire    [        LEN_W-1:0] fix_amount;
 
   // Configuration and state RAMs
   reg     [   METERS-1:0] enabled_reg;
@@ -116,6 +131,8 @@ module dfc_meter #(
   // Stages 5 and 6
   wire    [ REFILL_W-1:0] refill_c_5;
   wire    [ REFILL_W-1:0] refill_p_5;
+  wire    [ REFILL_W-1:0] add_c_5;
+  wire    [ REFILL_W-1:0] add_p_5;
   reg     [    TOK_W-1:0] base_tc_5;
   reg     [    TOK_W-1:0] base_tp_5;
   wire                    prev_token_match_5;
@@ -143,25 +160,37 @@ module dfc_meter #(
 
   integer                 k;
 
-  // Mark charges and configuration writes
-  assign active = charge_reg | init_reg;
+  // Mark charges, configuration writes and length fixes
+  assign active = charge_reg | init_reg | fix_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       charge_reg <= {LAST_STAGE{1'b0}};
       init_reg   <= {LAST_STAGE{1'b0}};
+      fix_reg    <= {LAST_STAGE{1'b0}};
     end else begin
       charge_reg <= {charge_reg[LAST_STAGE-1:1], in_valid && enabled_reg[in_meter]};
       init_reg   <= {init_reg[LAST_STAGE-1:1], cfg_valid};
+      fix_reg    <= {fix_reg[LAST_STAGE-1:1], fix_valid && enabled_reg[fix_meter]};
     end
   end
 
+  // Split the difference into a charge or a refund per bucket. Green took
+  // from both buckets and yellow from the peak bucket alone.
+  assign op_meter   = fix_valid ? fix_meter : in_meter;
+  assign fix_green  = (fix_color == `DFC_COLOR_GREEN);
+  assign fix_more   = !fix_delta[LEN_W];
+  assign fix_amount = fix_more ? fix_delta[LEN_W-1:0] : (~fix_delta[LEN_W-1:0] + 1'b1);
+
   // Shift the fields
   always @(posedge clk) begin
-    meter_reg[1] <= cfg_valid ? cfg_meter : in_meter;
-    ts_reg[1]    <= cfg_valid ? time_ns : in_ts;
-    len_reg[1]   <= in_len;
-    pre_reg[1]   <= in_pre_color;
+    meter_reg[1]    <= cfg_valid ? cfg_meter : op_meter;
+    ts_reg[1]       <= cfg_valid ? time_ns : in_ts;
+    len_c_reg[1]    <= !fix_valid ? in_len : (fix_more && fix_green) ? fix_amount : {LEN_W{1'b0}};
+    len_p_reg[1]    <= !fix_valid ? in_len : fix_more ? fix_amount : {LEN_W{1'b0}};
+    refund_c_reg[1] <= (!fix_more && fix_green) ? fix_amount : {LEN_W{1'b0}};
+    refund_p_reg[1] <= !fix_more ? fix_amount : {LEN_W{1'b0}};
+    pre_reg[1]      <= in_pre_color;
     for (k = 2; k <= LAST_STAGE; k = k + 1) begin
       meter_reg[k] <= meter_reg[k-1];
     end
@@ -169,8 +198,13 @@ module dfc_meter #(
       ts_reg[k] <= ts_reg[k-1];
     end
     for (k = 2; k <= TOKEN_STAGE; k = k + 1) begin
-      len_reg[k] <= len_reg[k-1];
-      pre_reg[k] <= pre_reg[k-1];
+      len_c_reg[k] <= len_c_reg[k-1];
+      len_p_reg[k] <= len_p_reg[k-1];
+      pre_reg[k]   <= pre_reg[k-1];
+    end
+    for (k = 2; k < TOKEN_STAGE; k = k + 1) begin
+      refund_c_reg[k] <= refund_c_reg[k-1];
+      refund_p_reg[k] <= refund_p_reg[k-1];
     end
     cfg_reg[2] <= cfg_1;
     for (k = 3; k <= TOKEN_STAGE; k = k + 1) begin
@@ -213,8 +247,8 @@ module dfc_meter #(
   end
 
   // Configuration RAM
-  assign cfg_ram_en = in_valid || cfg_valid;
-  assign cfg_ram_addr = cfg_valid ? cfg_meter : in_meter;
+  assign cfg_ram_en = in_valid || fix_valid || cfg_valid;
+  assign cfg_ram_addr = cfg_valid ? cfg_meter : op_meter;
   assign cfg_ram_wdata = {cfg_drop_red, cfg_aware, cfg_pbs, cfg_cbs, cfg_pir, cfg_cir};
 
   dfc_ram_sp #(
@@ -238,7 +272,8 @@ module dfc_meter #(
 
   // Skip the state read when stage 7 writes the same meter, because the RAM
   // gives no defined value then. The forwarding below covers it.
-  assign state_ren   = in_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == in_meter));
+  assign state_ren = (in_valid || fix_valid) &&
+      !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == op_meter));
   assign state_wdata = {last_reg[WRITE_STAGE], tp_reg[WRITE_STAGE], tc_reg[WRITE_STAGE]};
 
   dfc_ram_1r1w #(
@@ -247,7 +282,7 @@ module dfc_meter #(
   ) u_state_ram (
       .clk  (clk),
       .ren  (state_ren),
-      .raddr(in_meter),
+      .raddr(op_meter),
       .rdata(state_rdata),
       .wen  (active[WRITE_STAGE]),
       .waddr(meter_reg[WRITE_STAGE]),
@@ -278,7 +313,8 @@ module dfc_meter #(
   assign since_last_2 = {1'b0, ts_reg[TIME_STAGE]} - {1'b0, last_old_2};
   assign since_skew_2 = ts_ahead_2_reg - {1'b0, last_old_2};
   assign behind_2 = since_last_2[TIME_W];
-  assign keep_last_2 = behind_2 && !since_skew_2[TIME_W] && !init_reg[TIME_STAGE];
+  assign keep_last_2 = fix_reg[TIME_STAGE] ||
+      (behind_2 && !since_skew_2[TIME_W] && !init_reg[TIME_STAGE]);
   assign elapsed_2 = behind_2 ? {ELAPSED_W{1'b0}} :
       (|since_last_2[TIME_W-1:ELAPSED_W]) ? {ELAPSED_W{1'b1}} : since_last_2[ELAPSED_W-1:0];
 
@@ -308,6 +344,14 @@ module dfc_meter #(
       .elapsed(elapsed_3_reg),
       .refill (refill_p_5)
   );
+
+  // Give a length fix its refund in place of the refill
+  assign add_c_5 = fix_reg[TOKEN_STAGE-1] ?
+      {{(REFILL_W - LEN_W - FRAC_W) {1'b0}}, refund_c_reg[TOKEN_STAGE-1], {FRAC_W{1'b0}}} :
+      refill_c_5;
+  assign add_p_5 = fix_reg[TOKEN_STAGE-1] ?
+      {{(REFILL_W - LEN_W - FRAC_W) {1'b0}}, refund_p_reg[TOKEN_STAGE-1], {FRAC_W{1'b0}}} :
+      refill_p_5;
 
   // Pick the newest tokens in flight
   assign prev_token_match_5 = active[TOKEN_STAGE] &&
@@ -341,9 +385,9 @@ module dfc_meter #(
       .REFILL_W(REFILL_W)
   ) u_committed (
       .clk    (clk),
-      .refill (refill_c_5),
+      .refill (add_c_5),
       .burst  (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
-      .len    (len_reg[TOKEN_STAGE-1]),
+      .len    (len_c_reg[TOKEN_STAGE-1]),
       .tokens (tc_old_6),
       .filled (tc_filled_6),
       .charged(tc_charged_6),
@@ -358,9 +402,9 @@ module dfc_meter #(
       .REFILL_W(REFILL_W)
   ) u_peak (
       .clk    (clk),
-      .refill (refill_p_5),
+      .refill (add_p_5),
       .burst  (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
-      .len    (len_reg[TOKEN_STAGE-1]),
+      .len    (len_p_reg[TOKEN_STAGE-1]),
       .tokens (tp_old_6),
       .filled (tp_filled_6),
       .charged(tp_charged_6),
@@ -376,6 +420,11 @@ module dfc_meter #(
       color_6  = `DFC_COLOR_NONE;
       tc_new_6 = tc_full_6;
       tp_new_6 = tp_full_6;
+    end else if (fix_reg[TOKEN_STAGE]) begin
+      // Empty a bucket that has less than the charge
+      color_6  = `DFC_COLOR_NONE;
+      tc_new_6 = tc_enough_6 ? tc_charged_6 : {TOK_W{1'b0}};
+      tp_new_6 = tp_enough_6 ? tp_charged_6 : {TOK_W{1'b0}};
     end else if ((pre_6 == PRE_RED) || !tp_enough_6) begin
       color_6  = `DFC_COLOR_RED;
       tc_new_6 = tc_filled_6;

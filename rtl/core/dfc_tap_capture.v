@@ -14,15 +14,20 @@ module dfc_tap_capture #(
     input  wire [`DFC_KEEP_W-1:0] s_tkeep,
     input  wire                   s_tlast,
     input  wire                   s_tuser,
+    input  wire                   hdr_refused,
     output wire                   frame_start,
     output wire                   hdr_done,
     output wire [ `DFC_WIN_W-1:0] hdr_data,
     output wire [`DFC_META_W-1:0] hdr_meta,
     output wire                   busy,
-    output wire [`DFC_TIME_W-1:0] busy_ts
+    output wire [`DFC_TIME_W-1:0] busy_ts,
+    output wire                   frame_end,
+    output wire [ `DFC_LEN_W-1:0] frame_len
 );
 
   localparam COUNT_W = $clog2(`DFC_KEEP_W + 1);
+  localparam LEN_W = `DFC_LEN_W;
+  localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
 
   // Frame tracker, cleared by por only
   reg                        in_frame_reg;
@@ -37,6 +42,12 @@ module dfc_tap_capture #(
   reg  [     `DFC_SEQ_W-1:0] seq_reg;
   reg                        err_reg;
   reg  [        COUNT_W-1:0] count0_reg;
+
+  // True length of the frame so far
+  reg  [          LEN_W-1:0] len_reg;
+  reg                        owed_reg;
+  wire [            LEN_W:0] len_sum;
+  wire [          LEN_W-1:0] len_next;
 
   wire                       first_beat;
   wire                       second_beat;
@@ -120,6 +131,31 @@ module dfc_tap_capture #(
   assign hdr_meta[`DFC_META_WIN+:`DFC_META_WIN_W] = win;
   assign hdr_meta[`DFC_META_LEN+:`DFC_LEN_W] = s_tlast ? {{(`DFC_LEN_W - `DFC_META_WIN_W) {1'b0}}, win} : {`DFC_LEN_W{1'b0}};
   assign hdr_meta[`DFC_META_LEN_EST] = 1'b0;
+
+  // Count kept bytes to the end of the frame
+  assign len_sum  = {1'b0, len_reg} + {{(LEN_W + 1 - COUNT_W) {1'b0}}, beat_count};
+  assign len_next = first_beat ? {{(LEN_W - COUNT_W) {1'b0}}, beat_count} :
+      len_sum[LEN_W] ? LEN_MAX : len_sum[LEN_W-1:0];
+
+  always @(posedge clk) begin
+    if (s_tvalid) begin
+      len_reg <= len_next;
+    end
+  end
+
+  // Owe an end report for a queued header whose frame goes past the window
+  always @(posedge clk) begin
+    if (rst) begin
+      owed_reg <= 1'b0;
+    end else if (second_beat && !s_tlast) begin
+      owed_reg <= !hdr_refused;
+    end else if (s_tvalid && s_tlast) begin
+      owed_reg <= 1'b0;
+    end
+  end
+
+  assign frame_end = s_tvalid && s_tlast && owed_reg && !rst;
+  assign frame_len = len_next;
 
   // Header still open for the commit check
   assign busy = capture_reg;

@@ -5,6 +5,7 @@ rtl/core/dfc_counter_bank.v
 rtl/core/dfc_meter_refill.v
 rtl/core/dfc_meter_bucket.v
 rtl/core/dfc_meter.v
+rtl/core/dfc_len_fix.v
 rtl/core/dfc_cntmtr.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_256x32.v

@@ -27,6 +27,8 @@ module tb_cntmtr;
   localparam int M_STEP = 41;
   localparam int M_SKEW = 42;
   localparam int M_SAT = 43;
+  localparam int M_THIN = 50;
+  localparam int M_FAST = 51;
   localparam int RANDOM_METERS = 16;
 
   typedef logic [`DFC_META_W-1:0] meta_t;
@@ -43,6 +45,8 @@ module tb_cntmtr;
     PH_STEP,
     PH_SKEW,
     PH_SAT,
+    PH_LONG,
+    PH_LONG_SAME,
     PH_SWEEP
   } phase_t;
 
@@ -56,6 +60,8 @@ module tb_cntmtr;
   ls_t                         in_ls;
   hv_t                         in_hv;
   logic  [              127:0] dscp_color;
+  logic  [                1:0] end_valid;
+  logic  [     `DFC_LEN_W-1:0] end_len         [2];
   logic  [                1:0] out_color;
   logic                        out_meter_drop;
   logic                        upd_valid;
@@ -86,6 +92,9 @@ module tb_cntmtr;
       .in_ls         (in_ls),
       .in_hv         (in_hv),
       .dscp_color    (dscp_color),
+      .end_valid     (end_valid),
+      .end_len0      (end_len[0]),
+      .end_len1      (end_len[1]),
       .out_color     (out_color),
       .out_meter_drop(out_meter_drop),
       .upd_valid     (upd_valid),
@@ -129,8 +138,11 @@ module tb_cntmtr;
   // Header fields as the test draws them
   typedef struct {
     bit          valid;
+    bit          port;
+    bit          ended;
     bit          frame_err;
     logic [13:0] len;
+    logic [13:0] true_len;
     logic [63:0] ts;
     bit          mtr_v;
     logic [9:0]  mtr;
@@ -160,6 +172,36 @@ module tb_cntmtr;
   logic     [127:0] rsp_expect;
   int               rsp_deadline;
   expect_t          expected                [int];
+
+  // Frames longer than the window: ends given and not yet matched, and the
+  // update held for each port, in the order the unit matches them
+  typedef struct {
+    int          cycle;
+    logic [13:0] len;
+  } end_t;
+
+  typedef struct {
+    bit          valid;
+    bit          ended;
+    int          header_cycle;
+    int          end_cycle;
+    logic [13:0] true_len;
+    logic [1:0]  color;
+    header_t     h;
+  } held_t;
+
+  end_t             ends_model              [2] [$];
+  held_t            held_model              [2];
+  end_t             owed                    [2] [$];
+  int               late_cycle              [2];
+  logic     [ 13:0] late_len                [2];
+  int               long_direct = 0;
+  int               long_held = 0;
+  int               charges_more = 0;
+  int               charges_less = 0;
+  int               floors = 0;
+  int               caps = 0;
+  int               held_discarded = 0;
 
   phase_t           phase;
   int               cycle = 0;
@@ -338,6 +380,143 @@ module tb_cntmtr;
     return color;
   endfunction
 
+  // Charge a frame's length difference to the buckets its packet took from
+  function automatic void model_charge(int m, logic [1:0] color, int difference);
+    meter_t         s = model_meter[m];
+    logic   [127:0] amount = 128'(difference < 0 ? -difference : difference) << FRAC_W;
+    logic   [127:0] cap_c = 128'(s.cbs) << FRAC_W;
+    logic   [127:0] cap_p = 128'(s.pbs) << FRAC_W;
+    if (!s.enabled) return;
+    if (difference >= 0) begin
+      charges_more++;
+      if (color == `DFC_COLOR_GREEN) begin
+        if (s.tc < amount) floors++;
+        s.tc = (s.tc < amount) ? 128'd0 : s.tc - amount;
+      end
+      if (s.tp < amount) floors++;
+      s.tp = (s.tp < amount) ? 128'd0 : s.tp - amount;
+    end else begin
+      charges_less++;
+      if (color == `DFC_COLOR_GREEN) begin
+        if (s.tc + amount > cap_c) caps++;
+        s.tc = (s.tc + amount > cap_c) ? cap_c : s.tc + amount;
+      end
+      if (s.tp + amount > cap_p) caps++;
+      s.tp = (s.tp + amount > cap_p) ? cap_p : s.tp + amount;
+    end
+    model_meter[m] = s;
+  endfunction
+
+  // A frame end given to the unit in this cycle
+  function automatic void model_end(int port, logic [13:0] len);
+    if (held_model[port].valid && !held_model[port].ended) begin
+      held_model[port].ended = 1'b1;
+      held_model[port].end_cycle = cycle;
+      held_model[port].true_len = len;
+    end else begin
+      ends_model[port].push_back('{cycle: cycle, len: len});
+    end
+  endfunction
+
+  // Make a held update in a cycle free of headers and update slots, port 0
+  // first, once its end and its color are known
+  function automatic void model_release();
+    for (int port = 0; port < 2; port++) begin
+      held_t held = held_model[port];
+      if (held.valid && held.ended && cycle >= held.end_cycle + 2 &&
+          cycle >= held.header_cycle + COLOR_LAT + 1) begin
+        header_t h = held.h;
+        h.len = held.true_len;
+        if (!h.frame_err) model_count(h);
+        if (h.mtr_v && (held.color == `DFC_COLOR_GREEN || held.color == `DFC_COLOR_YELLOW)) begin
+          model_charge(h.mtr, held.color, int'(held.true_len) - int'(held.h.len));
+        end
+        held_model[port].valid = 1'b0;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void long_reset();
+    for (int port = 0; port < 2; port++) begin
+      if (held_model[port].valid) held_discarded++;
+      held_model[port].valid = 1'b0;
+      ends_model[port].delete();
+      owed[port].delete();
+      late_cycle[port] = -1;
+    end
+  endfunction
+
+  // Lengths of long frames: estimates from a short or a 128-byte guess, and
+  // true lengths both above and below them
+  function automatic logic [13:0] long_estimate();
+    case ($urandom % 6)
+      0: return 14'd128;
+      1, 2: return 14'(rand_range(9000, 12000));
+      default: return 14'(rand_range(46, 1518));
+    endcase
+  endfunction
+
+  function automatic logic [13:0] long_true();
+    case ($urandom % 6)
+      0: return 14'd16383;
+      1, 2: return 14'(rand_range(129, 400));
+      default: return 14'(rand_range(129, 9600));
+    endcase
+  endfunction
+
+  // Give frame ends: a held frame's end when due, or ends ahead of headers
+  task automatic drive_ends();
+    bit long_phase = (phase == PH_LONG) || (phase == PH_LONG_SAME);
+    for (int port = 0; port < 2; port++) begin
+      bit give = 1'b0;
+      logic [13:0] len = long_true();
+      if (late_cycle[port] == cycle) begin
+        give = 1'b1;
+        len = late_len[port];
+        late_cycle[port] = -1;
+      end else if (long_phase && late_cycle[port] < 0 && !held_model[port].valid &&
+                   ends_model[port].size() == 0 && owed[port].size() == 0 &&
+                   ($urandom % 100) < 4) begin
+        // The first header may come one cycle after its end, and is held then
+        give = 1'b1;
+        owed[port].push_back('{cycle: cycle + int'(rand_range(1, 12)), len: len});
+      end else if (long_phase && owed[port].size() > 0 && owed[port].size() < 3 &&
+                   ($urandom % 100) < 5) begin
+        give = 1'b1;
+        owed[port].push_back('{cycle: cycle + int'(rand_range(2, 12)), len: len});
+      end
+      end_valid[port] = give;
+      end_len[port] = give ? len : 14'($urandom);
+      if (give) model_end(port, len);
+    end
+  endtask
+
+  // Turn a drawn header into the header of a long frame
+  function automatic header_t make_long(header_t h);
+    int port = h.port;
+    bit long_phase = (phase == PH_LONG) || (phase == PH_LONG_SAME);
+    if (!h.valid) return h;
+    if (owed[port].size() > 0) begin
+      if (cycle >= owed[port][0].cycle) begin
+        end_t next = owed[port].pop_front();
+        h.ended = 1'b0;
+        h.true_len = next.len;
+        h.len = long_estimate();
+      end
+      return h;
+    end
+    if (long_phase && late_cycle[port] < 0 && !held_model[port].valid &&
+        ends_model[port].size() == 0 && ($urandom % 100) < 20) begin
+      h.ended = 1'b0;
+      h.true_len = long_true();
+      h.len = long_estimate();
+      late_cycle[port] = cycle + int'(rand_range(0, 40));
+      late_len[port] = h.true_len;
+    end
+    return h;
+  endfunction
+
   // Header drawing
   function automatic logic [63:0] port_ts(int port);
     logic [63:0] ts = now_ns - 64'd100;
@@ -348,8 +527,11 @@ module tb_cntmtr;
   function automatic header_t plain_header();
     header_t h;
     h.valid = 1'b1;
+    h.port = 1'(cycle % 2);
+    h.ended = 1'b1;
     h.frame_err = 1'b0;
     h.len = 14'(rand_range(60, 1518));
+    h.true_len = h.len;
     h.ts = port_ts(cycle % 2);
     h.mtr_v = 1'b0;
     h.mtr = 10'($urandom);
@@ -454,9 +636,26 @@ module tb_cntmtr;
           h.mtr_v = 1'b0;
         end
       end
+      PH_LONG: begin
+        h = random_header();
+        if (($urandom % 100) < 12) h.valid = 1'b0;
+        case ($urandom % 10)
+          0, 1, 2, 3: h.mtr = M_THIN;
+          4, 5, 6: h.mtr = M_FAST;
+          default: ;
+        endcase
+      end
+      PH_LONG_SAME: begin
+        h.frame_err = ($urandom % 100) < 5;
+        h.valid = ($urandom % 100) >= 12;
+        h.mtr_v = 1'b1;
+        h.mtr = M_SAME;
+        h.cnt_v = 4'hf;
+        for (int b = 0; b < BANKS; b++) h.cnt[b] = 12'd5;
+      end
       default:   h.valid = 1'b0;
     endcase
-    return h;
+    return make_long(h);
   endfunction
 
   // Pack a header into the unit's inputs, every other bit random
@@ -467,6 +666,8 @@ module tb_cntmtr;
     for (int w = 0; w < `DFC_META_W; w += 32) meta[w+:32] = $urandom;
     for (int w = 0; w < `DFC_LS_W; w += 32) ls[w+:32] = $urandom;
     for (int w = 0; w < `DFC_HV_W; w += 32) hv[w+:32] = $urandom;
+    meta[`DFC_META_PORT] = h.port;
+    meta[`DFC_META_ENDED] = h.ended;
     meta[`DFC_META_TS+:64] = h.ts;
     meta[`DFC_META_FRAME_ERR] = h.frame_err;
     meta[`DFC_META_LEN+:`DFC_LEN_W] = h.len;
@@ -530,6 +731,8 @@ module tb_cntmtr;
     time_ns = now_ns;
     if (reset_now) begin
       model_reset();
+      long_reset();
+      end_valid = 2'b00;
       expected.delete();
       requests.delete();
       presenting = 1'b0;
@@ -556,6 +759,7 @@ module tb_cntmtr;
       dscp_change = 1'b0;
     end
     drive_header(h);
+    drive_ends();
 
     // Engine: one request at a time, held until taken
     if (!presenting && !waiting && requests.size() > 0) begin
@@ -606,12 +810,41 @@ module tb_cntmtr;
     after_reset = 1'b0;
 
     if (h.valid) begin
+      bit hold = 1'b0;
       headers++;
       phase_headers++;
       pre = dscp_color[2*h.dscp+:2];
-      if (!h.frame_err) model_count(h);
+
+      // Take the true length from an end given two or more cycles ago, or
+      // hold the counter update and color with the estimate
+      if (!h.ended) begin
+        int port = h.port;
+        if (ends_model[port].size() > 0 && ends_model[port][0].cycle <= cycle - 2) begin
+          end_t first = ends_model[port].pop_front();
+          h.len = first.len;
+          long_direct++;
+        end else begin
+          if (held_model[port].valid) begin
+            errors++;
+            $error("cycle %0d: test drove a second held header on port %0d", cycle, port);
+          end
+          hold = 1'b1;
+          held_model[port] = '{valid: 1'b1, ended: 1'b0, header_cycle: cycle, end_cycle: 0,
+                               true_len: 14'd0, color: `DFC_COLOR_NONE, h: h};
+          if (ends_model[port].size() > 0) begin
+            end_t first = ends_model[port].pop_front();
+            held_model[port].ended = 1'b1;
+            held_model[port].end_cycle = first.cycle;
+            held_model[port].true_len = first.len;
+          end
+          long_held++;
+        end
+      end
+
+      if (!h.frame_err && !hold) model_count(h);
       e.color = h.frame_err ? `DFC_COLOR_NONE : model_color(h, pre, drop);
       e.drop = h.frame_err ? 1'b0 : drop;
+      if (hold) held_model[h.port].color = e.color;
       e.meter = h.mtr_v ? int'(h.mtr) : -1;
       expected[cycle+COLOR_LAT] = e;
       color_count[e.color]++;
@@ -624,6 +857,8 @@ module tb_cntmtr;
         step_packets++;
         if (e.color == `DFC_COLOR_GREEN) step_green++;
       end
+    end else if (!marker) begin
+      model_release();
     end
   endtask
 
@@ -661,6 +896,8 @@ module tb_cntmtr;
     push_config(M_STEP, rate_milli(1000), rate_milli(2000), 3000, 6000, 0, 1, 1);
     push_config(M_SKEW, rate_milli(150_000), rate_milli(300_000), 4000, 8000, 0, 0, 1);
     push_config(M_SAT, 32'd1, 32'd2, 200_000, 400_000, 0, 0, 1);
+    push_config(M_THIN, rate_milli(2_000), rate_milli(6_000), 3000, 12000, 0, 0, 1);
+    push_config(M_FAST, rate_milli(60_000), rate_milli(120_000), 12000, 16000, 0, 1, 1);
   endtask
 
   // Random DSCP color table, taken at the next drive
@@ -678,6 +915,11 @@ module tb_cntmtr;
     in_valid = 1'b0;
     in_upd = 1'b0;
     upd_valid = 1'b0;
+    end_valid = 2'b00;
+    end_len[0] = '0;
+    end_len[1] = '0;
+    long_reset();
+    held_discarded = 0;
     in_meta = '0;
     in_ls = '0;
     in_hv = '0;
@@ -757,6 +999,42 @@ module tb_cntmtr;
     sat_packets = 0;
     run(2 * 40);
 
+    // Frames longer than the window, with ends before and after their headers
+    start_phase(PH_LONG, "long frames with held updates and charges");
+    for (int i = 0; i < 600; i++) begin
+      push_touched_read();
+      run(SLOT_PERIOD);
+    end
+
+    // Reset while an update is held, then read its counters
+    begin
+      int guard = 0;
+      int port = $urandom % 2;
+      header_t lost;
+      while (!(held_model[port].valid && !held_model[port].ended &&
+               held_model[port].h.cnt_v != 0 && !held_model[port].h.frame_err) &&
+             guard < 20000) begin
+        tick(1'b0);
+        guard++;
+      end
+      lost = held_model[port].h;
+      $display("[%0d] reset while port %0d holds an update for counters %b", cycle, port,
+               lost.cnt_v);
+      first_pos = SLOT_PERIOD - 1;
+      reset_for(3);
+      for (int b = 0; b < BANKS; b++) begin
+        if (lost.cnt_v[b]) push_read(b, lost.cnt[b], 1'b0);
+      end
+      configure_all();
+      drain_requests();
+    end
+
+    start_phase(PH_LONG_SAME, "long frames on one counter and one meter");
+    repeat (100) begin
+      push_read($urandom % BANKS, 5, $urandom % 2);
+      run(SLOT_PERIOD * 2);
+    end
+
     // Reset in mid-traffic, then a counter read in the first cycle after it
     start_phase(PH_RANDOM, "reset in mid-traffic");
     configure_all();
@@ -806,6 +1084,10 @@ module tb_cntmtr;
              resets, first_cycle_updates, aware_checked, skew_kept);
     $display("[%0d] slow bucket %0d of %0d green, clock step %0d of %0d green", cycle, slow_green,
              slow_packets, step_green, step_packets);
+    $display("[%0d] long frames: %0d with the true length, %0d held, %0d discarded by reset",
+             cycle, long_direct, long_held, held_discarded);
+    $display("[%0d] charges: %0d up to %0d floors, %0d back to %0d caps", cycle, charges_more,
+             floors, charges_less, caps);
 
     // Check the outcomes stated for the slow bucket and the clock step
     if (slow_packets < 700 || slow_green != slow_packets) begin
@@ -821,7 +1103,9 @@ module tb_cntmtr;
     if (color_count[1] < 100 || color_count[2] < 100 || color_count[3] < 100 ||
         color_count[0] < 100 || drops < 20 || reads_done < 500 || clears_done < 100 ||
         foreign_seen < 10 || first_cycle_updates < 3 || aware_checked < 500 ||
-        skew_kept < 100 || expected.size() != 0) begin
+        skew_kept < 100 || expected.size() != 0 || long_direct < 100 || long_held < 100 ||
+        charges_more < 30 || charges_less < 30 || floors < 10 || caps < 10 ||
+        held_discarded < 1) begin
       errors++;
       $error("coverage short or outputs left unchecked (%0d pending)", expected.size());
     end
