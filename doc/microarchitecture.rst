@@ -97,11 +97,22 @@ hdr_valid, hdr_upd                     out  issue register
 hdr_data[1023:0]                       out  captured bytes, first byte on the wire at [7:0]
 hdr_meta[DFC_META_W-1:0]               out  header metadata
 ev_started[1:0] ... ev_frame_err[1:0]  out  statistic pulses per port
+end_valid[1:0]                         out  a frame that owes an end report ended (pulse)
+end_len0[13:0], end_len1[13:0]         out  true length of that frame
 =====================================  ===  ================================================
 
 The slot position counter is 0 in the first cycle after ``rst`` falls. The
 frame trackers are cleared by ``por`` only and follow the taps through
 ``rst``.
+
+Each tap capture counts the kept bytes of every beat of its frame, saturated
+at 16,383. A header that is pushed into its queue and whose frame goes on past
+the window (``meta`` ended-in-window clear) makes the frame owe an end report.
+In the cycle after the frame's ``tlast`` beat, ``end_valid`` pulses for that
+port with the count in ``end_len``. A reset clears the debt, so a frame whose
+``tlast`` comes after a reset reports nothing. Refused headers and frames that
+end in the window owe nothing, and a header with the error flag owes a report
+like any other.
 
 dfc_parser
 ~~~~~~~~~~
@@ -194,10 +205,59 @@ writes the hash type at the handshake, the key in cycle 1 and the indirection
 word in cycle 4, so the header right behind the slot sees the write.
 
 The counter and meter unit skips headers with the frame error flag. Every
-valid counter slot in ``ls`` updates its bank with the length in ``meta``, and
-the meter named in ``ls`` colors the header with its timestamp and length.
-A counter read answers on ``upd_rsp_data`` a few cycles after the handshake,
-with packets at [63:0] and bytes at [127:64].
+valid counter slot in ``ls`` updates its bank, and the meter named in ``ls``
+colors the header with its timestamp and length. A counter read answers on
+``upd_rsp_data`` a few cycles after the handshake, with packets at [63:0] and
+bytes at [127:64].
+
+``dfc_cntmtr`` also takes the ingress end reports (``end_valid``,
+``end_len0``, ``end_len1``). Inside it, ``dfc_len_fix`` gives each header its
+length. A header that ended in the window keeps the length in ``meta``. For
+any other header the unit takes the oldest end report of its port, in header
+order, so the match needs no tag. Reports pass one register and then wait in
+a queue per port. A header in post cycle 0 (cycle *h*) finds its report there
+when the report left the ingress in cycle *h* - 2 or earlier, which is the tap
+``tlast`` in cycle *h* - 3 and gives the rule *T* <= *r* - 11 of the interface
+specification. The header is then counted and metered with the true length.
+
+Otherwise the header is held. The meter colors it with the estimate in
+``meta``, the counter banks skip it, and the port's held register keeps its
+counter slots, meter, estimate and, seven cycles later, its color. The report
+goes straight to the held register when it comes. Once both the report and
+the color are in (from cycle max(*e* + 2, *h* + 8), where *e* is the report's
+cycle at the unit input), the unit makes the update in the first cycle in
+which the unit input carries neither a header nor an update marker, port 0
+first. In that cycle every held counter slot counts a packet and the true
+length, and a green or yellow packet sends a charge through the meter.
+
+A charge is an operation of the meter pipeline like a header, with the same
+forwarding. It keeps the meter's time, replaces the refill with the returned
+tokens of a negative difference, and charges a positive difference to the
+buckets the color names (both for green, peak for yellow). A bucket with less
+than the charge is emptied, and a refund is capped at the burst size. It
+gives no color.
+
+The held register cannot be needed twice, because a port carries one frame at
+a time. Let the held header of port *p* be accepted in cycle *t* and its frame
+end in cycle *T*. No frame of port *p* starts before *T* + 1, so its queue is
+empty and each port *p* lookup slot from *t* + 1 to *T* + 1 issues nothing.
+These empty slots reach the unit input L - 8 cycles later, that is up to cycle
+*T* + L - 7, and port *p* owns at least one position in any three consecutive
+cycles. The update is therefore made at most two cycles (port 0) or five
+cycles (port 1, which may lose one free cycle to port 0) after it is ready,
+and before the port's next header, which cannot reach the unit before cycle
+*T* + L - 6. This needs no condition on the frame rate of the taps. The bound
+checkers assert that no port holds two updates and that a ready update is made
+within five cycles.
+
+The report queues hold ``(L + 1) / 3`` reports per port (20 for receive, 11
+for transmit), rounded up to a power of two in storage. A frame that goes past
+the window has at least three beats, so the ``tlast`` cycles of one port are
+at least three apart. A report is in the queue from *T* + 3 until its header
+reaches the unit, at most *T* + L, because the header is completed before
+*T*, accepted within nine cycles and reaches the unit L - 8 cycles later. The
+checker asserts that the queue never exceeds this size. A reset empties the
+queues and the held registers.
 
 dfc_result
 ~~~~~~~~~~
