@@ -50,9 +50,9 @@ module dfc_cntmtr_checker #(
   localparam int COLOR_LAT = `DFC_POST_LAT;
   localparam logic [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
 
-  int          failures = 0;
-  logic        cnt_read;
-  logic [FILL_W-1:0] end_fill[2];
+  int                failures = 0;
+  logic              cnt_read;
+  logic [FILL_W-1:0] end_fill     [2];
 
   assign end_fill[0] = end_fill0;
   assign end_fill[1] = end_fill1;

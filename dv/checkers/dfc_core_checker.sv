@@ -96,8 +96,9 @@ module dfc_core_checker #(
   // 0 goes first.
   for (genvar port = 0; port < 2; port++) begin : g_held
     held_update_made :
-    assert property (@(posedge clk) disable iff (rst)
-        held_ready[port] && !$past(held_ready[port]) |-> ##[0:5] held_release[port])
+    assert property (@(posedge clk) disable iff (rst) held_ready[port] && !$past(
+        held_ready[port]
+    ) |-> ##[0:5] held_release[port])
     else begin
       failures++;
       $error("%m: port %0d held update not made within five cycles", port);

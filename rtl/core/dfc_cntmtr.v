@@ -44,7 +44,7 @@ module dfc_cntmtr #(
 
   localparam INDEX_W = $clog2(COUNTERS);
   localparam METER_W = $clog2(METERS);
-  localparam BANK_W = 2;
+  localparam BANK_W = `DFC_UPD_CNT_BANK_W;
   localparam LEN_W = `DFC_LEN_W;
   localparam COUNT_W = 64;
   localparam RSP_USED_W = 2 * COUNT_W;
@@ -53,54 +53,43 @@ module dfc_cntmtr #(
   // most L - 2 cycles for its header
   localparam END_DEPTH = (L + 1) / 3;
 
-  // Update fields
-  localparam UPD_CNT_BANK = 12;
-  localparam UPD_CNT_CLEAR = 0;
-  localparam UPD_MTR_CIR = 0;
-  localparam UPD_MTR_PIR = 32;
-  localparam UPD_MTR_CBS = 64;
-  localparam UPD_MTR_PBS = 96;
-  localparam UPD_MTR_AWARE = 128;
-  localparam UPD_MTR_DROP = 129;
-  localparam UPD_MTR_ENABLE = 130;
-
   // Outer DSCP, the top six bits of the TOS byte
   localparam DSCP_BIT = 8 * (`DFC_HV_OUTER + `DFC_L_TOS) + 2;
 
-  wire                     header;
-  wire                     cnt_read;
-  wire                     mtr_write;
-  wire    [    BANK_W-1:0] read_bank;
-  wire    [           5:0] dscp;
-  wire    [           1:0] pre_color;
-  wire    [     BANKS-1:0] bank_rsp_valid;
-  wire    [   COUNT_W-1:0] bank_packets   [0:BANKS-1];
-  wire    [   COUNT_W-1:0] bank_bytes     [0:BANKS-1];
-  reg     [RSP_USED_W-1:0] rsp_data;
+  wire                        header;
+  wire                        cnt_read;
+  wire                        mtr_write;
+  wire    [       BANK_W-1:0] read_bank;
+  wire    [              5:0] dscp;
+  wire    [              1:0] pre_color;
+  wire    [        BANKS-1:0] bank_rsp_valid;
+  wire    [      COUNT_W-1:0] bank_packets   [0:BANKS-1];
+  wire    [      COUNT_W-1:0] bank_bytes     [0:BANKS-1];
+  reg     [   RSP_USED_W-1:0] rsp_data;
 
   // Length correction
-  wire    [     BANKS-1:0] hdr_count;
+  wire    [        BANKS-1:0] hdr_count;
   wire    [BANKS*INDEX_W-1:0] hdr_index;
-  wire                     hdr_meter_v;
-  wire    [     LEN_W-1:0] hdr_len;
-  wire                     hdr_hold;
-  wire                     fix_valid;
-  wire    [     BANKS-1:0] fix_count;
+  wire                        hdr_meter_v;
+  wire    [        LEN_W-1:0] hdr_len;
+  wire                        hdr_hold;
+  wire                        fix_valid;
+  wire    [        BANKS-1:0] fix_count;
   wire    [BANKS*INDEX_W-1:0] fix_index;
-  wire    [     LEN_W-1:0] fix_len;
-  wire                     fix_meter_v;
-  wire    [   METER_W-1:0] fix_meter;
-  wire    [           1:0] fix_color;
-  wire    [       LEN_W:0] fix_delta;
+  wire    [        LEN_W-1:0] fix_len;
+  wire                        fix_meter_v;
+  wire    [      METER_W-1:0] fix_meter;
+  wire    [              1:0] fix_color;
+  wire    [          LEN_W:0] fix_delta;
 
-  integer                  b;
+  integer                     b;
   genvar g;
 
   // Take a request while the update marker is at the input
   assign upd_ready = upd_valid && (upd_target == `DFC_TGT_CNTMTR) && in_upd;
   assign cnt_read = upd_ready && (upd_op == `DFC_UOP_CNT_READ);
   assign mtr_write = upd_ready && (upd_op == `DFC_UOP_MTR_WRITE);
-  assign read_bank = upd_addr[UPD_CNT_BANK+:BANK_W];
+  assign read_bank = upd_addr[`DFC_UPD_CNT_BANK+:BANK_W];
 
   // Skip frame-error headers
   assign header = in_valid && !in_meta[`DFC_META_FRAME_ERR];
@@ -152,17 +141,17 @@ module dfc_cntmtr #(
     dfc_counter_bank #(
         .COUNTERS(COUNTERS)
     ) u_bank (
-        .clk        (clk),
-        .rst        (rst),
-        .in_count   (fix_valid ? fix_count[g] : (hdr_count[g] && !hdr_hold)),
-        .in_read    (cnt_read && (read_bank == g)),
-        .in_clear   (upd_data[UPD_CNT_CLEAR]),
-        .in_index   (cnt_read ? upd_addr[INDEX_W-1:0] :
+        .clk(clk),
+        .rst(rst),
+        .in_count(fix_valid ? fix_count[g] : (hdr_count[g] && !hdr_hold)),
+        .in_read(cnt_read && (read_bank == g)),
+        .in_clear(upd_data[`DFC_UPD_CNT_CLEAR]),
+        .in_index   (cnt_read ? upd_addr[`DFC_UPD_CNT_INDEX+:INDEX_W] :
             fix_valid ? fix_index[INDEX_W*g+:INDEX_W] : hdr_index[INDEX_W*g+:INDEX_W]),
-        .in_len     (fix_valid ? fix_len : hdr_len),
-        .rsp_valid  (bank_rsp_valid[g]),
+        .in_len(fix_valid ? fix_len : hdr_len),
+        .rsp_valid(bank_rsp_valid[g]),
         .rsp_packets(bank_packets[g]),
-        .rsp_bytes  (bank_bytes[g])
+        .rsp_bytes(bank_bytes[g])
     );
   end
 
@@ -201,13 +190,13 @@ module dfc_cntmtr #(
       .fix_delta   (fix_delta),
       .cfg_valid   (mtr_write),
       .cfg_meter   (upd_addr[METER_W-1:0]),
-      .cfg_cir     (upd_data[UPD_MTR_CIR+:32]),
-      .cfg_pir     (upd_data[UPD_MTR_PIR+:32]),
-      .cfg_cbs     (upd_data[UPD_MTR_CBS+:32]),
-      .cfg_pbs     (upd_data[UPD_MTR_PBS+:32]),
-      .cfg_aware   (upd_data[UPD_MTR_AWARE]),
-      .cfg_drop_red(upd_data[UPD_MTR_DROP]),
-      .cfg_enable  (upd_data[UPD_MTR_ENABLE]),
+      .cfg_cir     (upd_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W]),
+      .cfg_pir     (upd_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W]),
+      .cfg_cbs     (upd_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W]),
+      .cfg_pbs     (upd_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W]),
+      .cfg_aware   (upd_data[`DFC_UPD_MTR_AWARE]),
+      .cfg_drop_red(upd_data[`DFC_UPD_MTR_DROP]),
+      .cfg_enable  (upd_data[`DFC_UPD_MTR_ENABLE]),
       .out_color   (out_color),
       .out_drop    (out_meter_drop)
   );
@@ -220,8 +209,8 @@ module dfc_cntmtr #(
     upd_vis_we,
     upd_vis_val,
     upd_mask,
-    upd_data[`DFC_UPD_DATA_W-1:UPD_MTR_ENABLE+1],
-    upd_addr[`DFC_UPD_ADDR_W-1:UPD_CNT_BANK+BANK_W],
+    upd_data[`DFC_UPD_DATA_W-1:`DFC_UPD_MTR_ENABLE+1],
+    upd_addr[`DFC_UPD_ADDR_W-1:`DFC_UPD_CNT_BANK+BANK_W],
     in_meta[`DFC_META_W-1:`DFC_META_LEN+LEN_W],
     in_meta[`DFC_META_LEN-1:`DFC_META_ENDED+1],
     in_meta[`DFC_META_TS-1:`DFC_META_PORT+1],

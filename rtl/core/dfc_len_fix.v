@@ -11,16 +11,16 @@ module dfc_len_fix #(
     input wire clk,
     input wire rst,
 
-    input wire                                in_valid,
-    input wire                                in_upd,
-    input wire                                in_port,
-    input wire                                in_ended,
-    input wire [              `DFC_LEN_W-1:0] in_len,
-    input wire [                   BANKS-1:0] in_count,
+    input wire                              in_valid,
+    input wire                              in_upd,
+    input wire                              in_port,
+    input wire                              in_ended,
+    input wire [            `DFC_LEN_W-1:0] in_len,
+    input wire [                 BANKS-1:0] in_count,
     input wire [BANKS*$clog2(COUNTERS)-1:0] in_index,
-    input wire                                in_meter_v,
-    input wire [          $clog2(METERS)-1:0] in_meter,
-    input wire [                         1:0] in_color,
+    input wire                              in_meter_v,
+    input wire [        $clog2(METERS)-1:0] in_meter,
+    input wire [                       1:0] in_color,
 
     input wire [           1:0] end_valid,
     input wire [`DFC_LEN_W-1:0] end_len0,
@@ -29,19 +29,20 @@ module dfc_len_fix #(
     output wire [`DFC_LEN_W-1:0] hdr_len,
     output wire                  hdr_hold,
 
-    output wire                                fix_valid,
-    output wire [                   BANKS-1:0] fix_count,
+    output wire                              fix_valid,
+    output wire [                 BANKS-1:0] fix_count,
     output wire [BANKS*$clog2(COUNTERS)-1:0] fix_index,
-    output wire [              `DFC_LEN_W-1:0] fix_len,
-    output wire                                fix_meter_v,
-    output wire [          $clog2(METERS)-1:0] fix_meter,
-    output wire [                         1:0] fix_color,
-    output wire [                `DFC_LEN_W:0] fix_delta
+    output wire [            `DFC_LEN_W-1:0] fix_len,
+    output wire                              fix_meter_v,
+    output wire [        $clog2(METERS)-1:0] fix_meter,
+    output wire [                       1:0] fix_color,
+    output wire [              `DFC_LEN_W:0] fix_delta
 );
 
   localparam LEN_W = `DFC_LEN_W;
   localparam INDEX_W = $clog2(COUNTERS);
   localparam METER_W = $clog2(METERS);
+
   // Store a power of two so that the pointers wrap by themselves. DEPTH is
   // the most a port can hold, which the checker asserts.
   localparam PTR_W = $clog2(DEPTH);
@@ -52,27 +53,27 @@ module dfc_len_fix #(
   localparam COLOR_LAT = `DFC_POST_LAT;
 
   // Frame ends, one register on the way from the ingress
-  reg  [                1:0] end_valid_reg;
-  reg  [          LEN_W-1:0] end_len_reg        [0:1];
+  reg  [              1:0] end_valid_reg;
+  reg  [        LEN_W-1:0] end_len_reg   [0:1];
 
   // Per-port end queues and held updates
-  wire [                1:0] mine;
-  wire [                1:0] queue_empty;
-  wire [          LEN_W-1:0] queue_head         [0:1];
-  wire [                1:0] create;
-  wire [                1:0] ready;
-  wire [                1:0] release_port;
+  wire [              1:0] mine;
+  wire [              1:0] queue_empty;
+  wire [        LEN_W-1:0] queue_head    [0:1];
+  wire [              1:0] create;
+  wire [              1:0] ready;
+  wire [              1:0] release_port;
 
-  wire [          LEN_W-1:0] held_len           [0:1];
-  wire [          LEN_W-1:0] held_est           [0:1];
-  wire [          BANKS-1:0] held_count         [0:1];
-  wire [BANKS*INDEX_W-1:0] held_index         [0:1];
-  wire [                1:0] held_meter_v;
-  wire [        METER_W-1:0] held_meter         [0:1];
-  wire [                1:0] held_color         [0:1];
+  wire [        LEN_W-1:0] held_len      [0:1];
+  wire [        LEN_W-1:0] held_est      [0:1];
+  wire [        BANKS-1:0] held_count    [0:1];
+  wire [BANKS*INDEX_W-1:0] held_index    [0:1];
+  wire [              1:0] held_meter_v;
+  wire [      METER_W-1:0] held_meter    [0:1];
+  wire [              1:0] held_color    [0:1];
 
-  wire                       free;
-  wire                       pick;
+  wire                     free;
+  wire                     pick;
 
   // Register the frame ends
   always @(posedge clk) begin
@@ -92,7 +93,7 @@ module dfc_len_fix #(
   genvar port;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
-      reg  [        LEN_W-1:0] queue_reg              [0:SLOTS-1];
+      reg  [        LEN_W-1:0] queue_reg   [0:SLOTS-1];
       reg  [        PTR_W-1:0] head_reg;
       reg  [        PTR_W-1:0] tail_reg;
       reg  [       FILL_W-1:0] fill_reg;
@@ -110,7 +111,7 @@ module dfc_len_fix #(
       reg                      meter_v_reg;
       reg  [      METER_W-1:0] meter_reg;
       reg  [              1:0] color_reg;
-      reg  [    COLOR_LAT:1] mark_reg;
+      reg  [      COLOR_LAT:1] mark_reg;
 
       // Take the oldest end for a header, or hold the header for its end
       assign mine[port] = in_valid && (in_port == port) && !in_ended;
@@ -205,7 +206,7 @@ module dfc_len_fix #(
 
   // Length for the header at the input, the estimate when it is held
   assign hdr_hold = |create;
-  assign hdr_len  = (in_ended || hdr_hold) ? in_len : queue_head[in_port];
+  assign hdr_len = (in_ended || hdr_hold) ? in_len : queue_head[in_port];
 
   // Make a held update in a cycle that carries no header and no update slot,
   // port 0 first

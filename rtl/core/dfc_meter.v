@@ -21,15 +21,15 @@ module dfc_meter #(
     input wire [               1:0] fix_color,
     input wire [      `DFC_LEN_W:0] fix_delta,
 
-    input wire                      cfg_valid,
-    input wire [$clog2(METERS)-1:0] cfg_meter,
-    input wire [              31:0] cfg_cir,
-    input wire [              31:0] cfg_pir,
-    input wire [              31:0] cfg_cbs,
-    input wire [              31:0] cfg_pbs,
-    input wire                      cfg_aware,
-    input wire                      cfg_drop_red,
-    input wire                      cfg_enable,
+    input wire                        cfg_valid,
+    input wire [  $clog2(METERS)-1:0] cfg_meter,
+    input wire [ `DFC_MTR_RATE_W-1:0] cfg_cir,
+    input wire [ `DFC_MTR_RATE_W-1:0] cfg_pir,
+    input wire [`DFC_MTR_BURST_W-1:0] cfg_cbs,
+    input wire [`DFC_MTR_BURST_W-1:0] cfg_pbs,
+    input wire                        cfg_aware,
+    input wire                        cfg_drop_red,
+    input wire                        cfg_enable,
 
     output wire [1:0] out_color,
     output wire       out_drop
@@ -38,22 +38,22 @@ module dfc_meter #(
   localparam METER_W = $clog2(METERS);
   localparam TIME_W = `DFC_TIME_W;
   localparam LEN_W = `DFC_LEN_W;
-  localparam RATE_W = 32;
-  localparam BURST_W = 32;
-  localparam FRAC_W = 24;
-  localparam TOK_W = BURST_W + FRAC_W;
-  localparam ELAPSED_W = 40;
+  localparam RATE_W = `DFC_MTR_RATE_W;
+  localparam BURST_W = `DFC_MTR_BURST_W;
+  localparam FRAC_W = `DFC_MTR_FRAC_W;
+  localparam TOK_W = `DFC_MTR_TOKEN_W;
+  localparam ELAPSED_W = `DFC_MTR_ELAPSED_W;
   localparam REFILL_W = TOK_W + 1;
-  localparam SKEW_NS = 1000;
+  localparam SKEW_NS = `DFC_MTR_SKEW_NS;
 
   // Configuration word
   localparam CFG_CIR = 0;
-  localparam CFG_PIR = 32;
-  localparam CFG_CBS = 64;
-  localparam CFG_PBS = 96;
-  localparam CFG_AWARE = 128;
-  localparam CFG_DROP = 129;
-  localparam CFG_W = 130;
+  localparam CFG_PIR = RATE_W;
+  localparam CFG_CBS = 2 * RATE_W;
+  localparam CFG_PBS = 2 * RATE_W + BURST_W;
+  localparam CFG_AWARE = 2 * RATE_W + 2 * BURST_W;
+  localparam CFG_DROP = CFG_AWARE + 1;
+  localparam CFG_W = CFG_DROP + 1;
 
   // State word
   localparam ST_TC = 0;
@@ -95,10 +95,10 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] tp_loop_reg;
 
   // Charge of a frame's length difference
-  wire    [      METER_W-1:0] op_meter;
-  wire                        fix_green;
-  wire                        fix_more;
-  wire    [        LEN_W-1:0] fix_amount;
+  wire    [  METER_W-1:0] op_meter;
+  wire                    fix_green;
+  wire                    fix_more;
+  wire    [    LEN_W-1:0] fix_amount;
 
   // Configuration and state RAMs
   reg     [   METERS-1:0] enabled_reg;

@@ -133,7 +133,7 @@ module dfc_tap_capture #(
   assign hdr_meta[`DFC_META_LEN_EST] = 1'b0;
 
   // Count kept bytes to the end of the frame
-  assign len_sum  = {1'b0, len_reg} + {{(LEN_W + 1 - COUNT_W) {1'b0}}, beat_count};
+  assign len_sum = {1'b0, len_reg} + {{(LEN_W + 1 - COUNT_W) {1'b0}}, beat_count};
   assign len_next = first_beat ? {{(LEN_W - COUNT_W) {1'b0}}, beat_count} :
       len_sum[LEN_W] ? LEN_MAX : len_sum[LEN_W-1:0];
 

@@ -61,7 +61,7 @@ module tb_cntmtr;
   hv_t                         in_hv;
   logic  [              127:0] dscp_color;
   logic  [                1:0] end_valid;
-  logic  [     `DFC_LEN_W-1:0] end_len         [2];
+  logic  [     `DFC_LEN_W-1:0] end_len        [2];
   logic  [                1:0] out_color;
   logic                        out_meter_drop;
   logic                        upd_valid;
@@ -165,13 +165,13 @@ module tb_cntmtr;
     int         meter;
   } expect_t;
 
-  request_t         requests                [$];
+  request_t         requests          [$];
   request_t         current;
   bit               presenting = 1'b0;
   bit               waiting = 1'b0;
   logic     [127:0] rsp_expect;
   int               rsp_deadline;
-  expect_t          expected                [int];
+  expect_t          expected          [int];
 
   // Frames longer than the window: ends given and not yet matched, and the
   // update held for each port, in the order the unit matches them
@@ -190,49 +190,49 @@ module tb_cntmtr;
     header_t     h;
   } held_t;
 
-  end_t             ends_model              [2] [$];
-  held_t            held_model              [2];
-  end_t             owed                    [2] [$];
-  int               late_cycle              [2];
-  logic     [ 13:0] late_len                [2];
-  int               long_direct = 0;
-  int               long_held = 0;
-  int               charges_more = 0;
-  int               charges_less = 0;
-  int               floors = 0;
-  int               caps = 0;
-  int               held_discarded = 0;
+  end_t          ends_model              [2] [$];
+  held_t         held_model              [2];
+  end_t          owed                    [2] [$];
+  int            late_cycle              [2];
+  logic   [13:0] late_len                [2];
+  int            long_direct = 0;
+  int            long_held = 0;
+  int            charges_more = 0;
+  int            charges_less = 0;
+  int            floors = 0;
+  int            caps = 0;
+  int            held_discarded = 0;
 
-  phase_t           phase;
-  int               cycle = 0;
-  int               slot_pos = 0;
-  int               first_pos = 0;
-  int               errors = 0;
-  int               headers = 0;
-  int               colors_checked = 0;
-  int               color_count             [4];
-  int               drops = 0;
-  int               reads_done = 0;
-  int               clears_done = 0;
-  int               configs_done = 0;
-  int               foreign_seen = 0;
-  int               resets = 0;
-  int               first_cycle_updates = 0;
-  int               phase_headers = 0;
-  int               slow_packets = 0;
-  int               slow_green = 0;
-  int               step_packets = 0;
-  int               step_green = 0;
-  int               sat_packets = 0;
-  int               skew_kept = 0;
-  int               aware_checked = 0;
-  bit               after_reset = 1'b0;
-  logic     [ 63:0] now_ns;
-  logic     [ 63:0] slow_ts;
-  logic     [ 63:0] step_ts;
-  logic     [ 63:0] sat_ts;
-  bit               step_done = 1'b0;
-  bit               dscp_change = 1'b0;
+  phase_t        phase;
+  int            cycle = 0;
+  int            slot_pos = 0;
+  int            first_pos = 0;
+  int            errors = 0;
+  int            headers = 0;
+  int            colors_checked = 0;
+  int            color_count             [4];
+  int            drops = 0;
+  int            reads_done = 0;
+  int            clears_done = 0;
+  int            configs_done = 0;
+  int            foreign_seen = 0;
+  int            resets = 0;
+  int            first_cycle_updates = 0;
+  int            phase_headers = 0;
+  int            slow_packets = 0;
+  int            slow_green = 0;
+  int            step_packets = 0;
+  int            step_green = 0;
+  int            sat_packets = 0;
+  int            skew_kept = 0;
+  int            aware_checked = 0;
+  bit            after_reset = 1'b0;
+  logic   [63:0] now_ns;
+  logic   [63:0] slow_ts;
+  logic   [63:0] step_ts;
+  logic   [63:0] sat_ts;
+  bit            step_done = 1'b0;
+  bit            dscp_change = 1'b0;
 
   function automatic logic [31:0] rand_range(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -487,7 +487,7 @@ module tb_cntmtr;
         owed[port].push_back('{cycle: cycle + int'(rand_range(2, 12)), len: len});
       end
       end_valid[port] = give;
-      end_len[port] = give ? len : 14'($urandom);
+      end_len[port]   = give ? len : 14'($urandom);
       if (give) model_end(port, len);
     end
   endtask
@@ -829,8 +829,15 @@ module tb_cntmtr;
             $error("cycle %0d: test drove a second held header on port %0d", cycle, port);
           end
           hold = 1'b1;
-          held_model[port] = '{valid: 1'b1, ended: 1'b0, header_cycle: cycle, end_cycle: 0,
-                               true_len: 14'd0, color: `DFC_COLOR_NONE, h: h};
+          held_model[port] = '{
+              valid: 1'b1,
+              ended: 1'b0,
+              header_cycle: cycle,
+              end_cycle: 0,
+              true_len: 14'd0,
+              color: `DFC_COLOR_NONE,
+              h: h
+          };
           if (ends_model[port].size() > 0) begin
             end_t first = ends_model[port].pop_front();
             held_model[port].ended = 1'b1;
@@ -843,7 +850,7 @@ module tb_cntmtr;
 
       if (!h.frame_err && !hold) model_count(h);
       e.color = h.frame_err ? `DFC_COLOR_NONE : model_color(h, pre, drop);
-      e.drop = h.frame_err ? 1'b0 : drop;
+      e.drop  = h.frame_err ? 1'b0 : drop;
       if (hold) held_model[h.port].color = e.color;
       e.meter = h.mtr_v ? int'(h.mtr) : -1;
       expected[cycle+COLOR_LAT] = e;
