@@ -38,6 +38,7 @@ rtl/core/dfc_pipe.v
 rtl/core/dfc_toeplitz.v
 rtl/core/dfc_rss.v
 rtl/core/dfc_counter_bank.v
+rtl/core/dfc_prefix_add.v
 rtl/core/dfc_meter_refill.v
 rtl/core/dfc_meter_bucket.v
 rtl/core/dfc_meter.v

@@ -46,6 +46,9 @@ module dfc_meter #(
   localparam REFILL_W = TOK_W + 1;
   localparam SKEW_NS = `DFC_MTR_SKEW_NS;
 
+  // Time differences of -SKEW_NS and above, in TIME_W + 1 bits
+  localparam [TIME_W:0] SKEW_FLOOR = {(TIME_W + 1) {1'b1}} - (SKEW_NS - 1);
+
   // Configuration word
   localparam CFG_CIR = 0;
   localparam CFG_PIR = RATE_W;
@@ -118,11 +121,11 @@ module dfc_meter #(
 
   // Stage 2
   reg     [   TIME_W-1:0] base_last_2_reg;
+  wire    [     TIME_W:0] base_since_2;
   reg                     prev_time_match_2_reg;
-  reg     [     TIME_W:0] ts_ahead_2_reg;
   wire    [   TIME_W-1:0] last_old_2;
+  wire    [     TIME_W:0] loop_since_2;
   wire    [     TIME_W:0] since_last_2;
-  wire    [     TIME_W:0] since_skew_2;
   wire                    behind_2;
   wire                    keep_last_2;
   wire    [ELAPSED_W-1:0] elapsed_2;
@@ -139,8 +142,6 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] base_tc_6_reg;
   reg     [    TOK_W-1:0] base_tp_6_reg;
   reg                     prev_token_match_6_reg;
-  wire    [    TOK_W-1:0] tc_old_6;
-  wire    [    TOK_W-1:0] tp_old_6;
   wire    [    TOK_W-1:0] tc_filled_6;
   wire    [    TOK_W-1:0] tp_filled_6;
   wire    [    TOK_W-1:0] tc_charged_6;
@@ -177,7 +178,7 @@ module dfc_meter #(
 
   // Split the difference into a charge or a refund per bucket. Green took
   // from both buckets and yellow from the peak bucket alone.
-  assign op_meter   = fix_valid ? fix_meter : in_meter;
+  assign op_meter   = in_valid ? in_meter : fix_meter;
   assign fix_green  = (fix_color == `DFC_COLOR_GREEN);
   assign fix_more   = !fix_delta[LEN_W];
   assign fix_amount = fix_more ? fix_delta[LEN_W-1:0] : (~fix_delta[LEN_W-1:0] + 1'b1);
@@ -272,8 +273,8 @@ module dfc_meter #(
 
   // Skip the state read when stage 7 writes the same meter, because the RAM
   // gives no defined value then. The forwarding below covers it.
-  assign state_ren = (in_valid || fix_valid) &&
-      !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == op_meter));
+  assign state_ren = (in_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == in_meter))) ||
+      (fix_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == fix_meter)));
   assign state_wdata = {last_reg[WRITE_STAGE], tp_reg[WRITE_STAGE], tc_reg[WRITE_STAGE]};
 
   dfc_ram_1r1w #(
@@ -305,16 +306,35 @@ module dfc_meter #(
   always @(posedge clk) begin
     base_last_2_reg       <= base_last_1;
     prev_time_match_2_reg <= prev_time_match_1;
-    ts_ahead_2_reg        <= {1'b0, ts_reg[1]} + SKEW_NS;
   end
 
-  // Step the meter time
+  // Step the meter time. A timestamp behind by at most SKEW_NS keeps the
+  // meter's time. The time of the meter update right ahead is selected after
+  // its own subtraction, because its select has a large fan-out.
   assign last_old_2 = prev_time_match_2_reg ? last_reg[TIME_STAGE+1] : base_last_2_reg;
-  assign since_last_2 = {1'b0, ts_reg[TIME_STAGE]} - {1'b0, last_old_2};
-  assign since_skew_2 = ts_ahead_2_reg - {1'b0, last_old_2};
+
+  dfc_prefix_add #(
+      .WIDTH(TIME_W + 1)
+  ) u_base_since (
+      .a       ({1'b0, ts_reg[TIME_STAGE]}),
+      .b       ({1'b1, ~base_last_2_reg}),
+      .carry_in(1'b1),
+      .sum     (base_since_2)
+  );
+
+  dfc_prefix_add #(
+      .WIDTH(TIME_W + 1)
+  ) u_loop_since (
+      .a       ({1'b0, ts_reg[TIME_STAGE]}),
+      .b       ({1'b1, ~last_reg[TIME_STAGE+1]}),
+      .carry_in(1'b1),
+      .sum     (loop_since_2)
+  );
+
+  assign since_last_2 = prev_time_match_2_reg ? loop_since_2 : base_since_2;
   assign behind_2 = since_last_2[TIME_W];
   assign keep_last_2 = fix_reg[TIME_STAGE] ||
-      (behind_2 && !since_skew_2[TIME_W] && !init_reg[TIME_STAGE]);
+      ((since_last_2 >= SKEW_FLOOR) && !init_reg[TIME_STAGE]);
   assign elapsed_2 = behind_2 ? {ELAPSED_W{1'b0}} :
       (|since_last_2[TIME_W-1:ELAPSED_W]) ? {ELAPSED_W{1'b1}} : since_last_2[ELAPSED_W-1:0];
 
@@ -375,24 +395,23 @@ module dfc_meter #(
   end
 
   // Step both buckets
-  assign tc_old_6 = prev_token_match_6_reg ? tc_loop_reg : base_tc_6_reg;
-  assign tp_old_6 = prev_token_match_6_reg ? tp_loop_reg : base_tp_6_reg;
-
   dfc_meter_bucket #(
       .BURST_W (BURST_W),
       .LEN_W   (LEN_W),
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_committed (
-      .clk    (clk),
-      .refill (add_c_5),
-      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
-      .len    (len_c_reg[TOKEN_STAGE-1]),
-      .tokens (tc_old_6),
-      .filled (tc_filled_6),
-      .charged(tc_charged_6),
-      .enough (tc_enough_6),
-      .full   (tc_full_6)
+      .clk        (clk),
+      .refill     (add_c_5),
+      .burst      (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
+      .len        (len_c_reg[TOKEN_STAGE-1]),
+      .use_loop   (prev_token_match_6_reg),
+      .tokens_loop(tc_loop_reg),
+      .tokens_base(base_tc_6_reg),
+      .filled     (tc_filled_6),
+      .charged    (tc_charged_6),
+      .enough     (tc_enough_6),
+      .full       (tc_full_6)
   );
 
   dfc_meter_bucket #(
@@ -401,15 +420,17 @@ module dfc_meter #(
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_peak (
-      .clk    (clk),
-      .refill (add_p_5),
-      .burst  (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
-      .len    (len_p_reg[TOKEN_STAGE-1]),
-      .tokens (tp_old_6),
-      .filled (tp_filled_6),
-      .charged(tp_charged_6),
-      .enough (tp_enough_6),
-      .full   (tp_full_6)
+      .clk        (clk),
+      .refill     (add_p_5),
+      .burst      (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
+      .len        (len_p_reg[TOKEN_STAGE-1]),
+      .use_loop   (prev_token_match_6_reg),
+      .tokens_loop(tp_loop_reg),
+      .tokens_base(base_tp_6_reg),
+      .filled     (tp_filled_6),
+      .charged    (tp_charged_6),
+      .enough     (tp_enough_6),
+      .full       (tp_full_6)
   );
 
   // Choose the color and the new tokens

@@ -12,7 +12,9 @@ module dfc_meter_bucket #(
     input wire [ BURST_W-1:0] burst,
     input wire [   LEN_W-1:0] len,
 
-    input  wire [BURST_W+FRAC_W-1:0] tokens,
+    input  wire                      use_loop,
+    input  wire [BURST_W+FRAC_W-1:0] tokens_loop,
+    input  wire [BURST_W+FRAC_W-1:0] tokens_base,
     output wire [BURST_W+FRAC_W-1:0] filled,
     output wire [BURST_W+FRAC_W-1:0] charged,
     output wire                      enough,
@@ -29,11 +31,15 @@ module dfc_meter_bucket #(
   reg  [SUM_W-1:0] refill_less_charge_reg;
   reg  [SUM_W-1:0] cap_less_charge_reg;
   reg  [TOK_W-1:0] cap_reg;
-  wire [SUM_W-1:0] tokens_wide;
-  wire [SUM_W-1:0] refilled_wide;
+  wire [SUM_W-1:0] loop_wide;
+  wire [SUM_W-1:0] base_wide;
+  wire [SUM_W-1:0] refilled_wide          [0:1];
+  wire [SUM_W-1:0] over_cap               [0:1];
+  wire [SUM_W-1:0] after_charge           [0:1];
+  wire [SUM_W-1:0] refilled_pick;
+  wire [SUM_W-1:0] over_cap_pick;
+  wire [SUM_W-1:0] after_charge_pick;
   wire [TOK_W-1:0] refilled;
-  wire [SUM_W-1:0] over_cap;
-  wire [SUM_W-1:0] after_charge;
   wire             capped;
 
   // Precompute the differences
@@ -48,44 +54,58 @@ module dfc_meter_bucket #(
     cap_reg                <= cap[TOK_W-1:0];
   end
 
-  // Add the tokens to each difference. The plain sum is cut to the token
-  // width because it is used only when it stays under the cap.
-  assign tokens_wide = {{(SUM_W - TOK_W) {1'b0}}, tokens};
-  assign refilled_wide = prefix_add(tokens_wide, {{(SUM_W - TOK_W) {1'b0}}, refill_reg});
-  assign refilled = refilled_wide[TOK_W-1:0];
+  // Add each candidate's tokens to each difference with prefix adders, and
+  // pick the candidate last. The token loop closes through these adds in one
+  // cycle, and the candidate select has a large fan-out. The plain sum is cut
+  // to the token width because it is used only when it stays under the cap.
+  assign loop_wide = {{(SUM_W - TOK_W) {1'b0}}, tokens_loop};
+  assign base_wide = {{(SUM_W - TOK_W) {1'b0}}, tokens_base};
 
-  // The refilled sum is cut to the token width
-  wire unused_bits = &{1'b0, refilled_wide[SUM_W-1:TOK_W]};
-  assign over_cap = prefix_add(tokens_wide, refill_less_cap_reg);
-  assign after_charge = prefix_add(tokens_wide, refill_less_charge_reg);
-  assign capped = !over_cap[SUM_W-1];
+  genvar candidate;
+  generate
+    for (candidate = 0; candidate < 2; candidate = candidate + 1) begin : g_candidate
+      dfc_prefix_add #(
+          .WIDTH(SUM_W)
+      ) u_refilled (
+          .a       (candidate ? loop_wide : base_wide),
+          .b       ({{(SUM_W - TOK_W) {1'b0}}, refill_reg}),
+          .carry_in(1'b0),
+          .sum     (refilled_wide[candidate])
+      );
+
+      dfc_prefix_add #(
+          .WIDTH(SUM_W)
+      ) u_over_cap (
+          .a       (candidate ? loop_wide : base_wide),
+          .b       (refill_less_cap_reg),
+          .carry_in(1'b0),
+          .sum     (over_cap[candidate])
+      );
+
+      dfc_prefix_add #(
+          .WIDTH(SUM_W)
+      ) u_after_charge (
+          .a       (candidate ? loop_wide : base_wide),
+          .b       (refill_less_charge_reg),
+          .carry_in(1'b0),
+          .sum     (after_charge[candidate])
+      );
+    end
+  endgenerate
+
+  assign refilled_pick = use_loop ? refilled_wide[1] : refilled_wide[0];
+  assign over_cap_pick = use_loop ? over_cap[1] : over_cap[0];
+  assign after_charge_pick = use_loop ? after_charge[1] : after_charge[0];
+
+  assign refilled = refilled_pick[TOK_W-1:0];
+  assign capped = !over_cap_pick[SUM_W-1];
 
   assign filled = capped ? cap_reg : refilled;
-  assign charged = capped ? cap_less_charge_reg[TOK_W-1:0] : after_charge[TOK_W-1:0];
-  assign enough = capped ? !cap_less_charge_reg[SUM_W-1] : !after_charge[SUM_W-1];
+  assign charged = capped ? cap_less_charge_reg[TOK_W-1:0] : after_charge_pick[TOK_W-1:0];
+  assign enough = capped ? !cap_less_charge_reg[SUM_W-1] : !after_charge_pick[SUM_W-1];
   assign full = cap_reg;
 
-  // Sum with a parallel prefix carry. The token loop closes through these
-  // adds in one cycle, and synthesis builds a slow ripple chain from a plus
-  // sign there.
-  function [SUM_W-1:0] prefix_add;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    reg [SUM_W-1:0] generate_bits;
-    reg [SUM_W-1:0] propagate_bits;
-    integer span;
-    integer i;
-    begin
-      generate_bits  = a & b;
-      propagate_bits = a ^ b;
-      for (span = 1; span < SUM_W; span = span * 2) begin
-        for (i = SUM_W - 1; i >= span; i = i - 1) begin
-          generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-          propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
-        end
-      end
-      prefix_add = a ^ b ^ {generate_bits[SUM_W-2:0], 1'b0};
-    end
-  endfunction
+  // Bits this unit never reads
+  wire unused_bits = &{1'b0, refilled_pick[SUM_W-1:TOK_W]};
 
 endmodule

@@ -2,6 +2,7 @@
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
 rtl/core/dfc_counter_bank.v
+rtl/core/dfc_prefix_add.v
 rtl/core/dfc_meter_refill.v
 rtl/core/dfc_meter_bucket.v
 rtl/core/dfc_meter.v
