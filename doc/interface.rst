@@ -636,7 +636,8 @@ place:
 * A charge at a frame's end and a header on the same meter are applied in
   the order of their acceptance cycles, with the charge placed at *a* as
   above. A meter written by MTR_WRITE before *a* takes the charge on its new
-  buckets, with the color the packet was given under the old configuration.
+  buckets, with the color the packet was given under the old configuration,
+  and takes none if the write disabled it.
 * A read with clear that runs before a held update leaves the counter with
   the held update alone once it is made.
 * A W1C write that clears a status bit in the same cycle as the hardware sets

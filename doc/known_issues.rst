@@ -8,10 +8,6 @@ failures are reported as known and do not fail the target.
 Features not built yet
 ----------------------
 
-* The byte-count and meter correction at ``tlast`` for frames longer than the
-  capture window is not built. Such frames are counted and charged with the
-  length from their outer IP header, or 128 bytes for other frames, so a
-  sender that understates its IP length is undercharged (design review S2).
 * The coverage target is not built. A plain Verilator build of the whole
   top-level harness takes about 22 minutes on this machine, which does not fit
   the CI budget, so line and branch coverage has not been measured.
@@ -29,9 +25,6 @@ Missed or partly measured targets
   fill runs for about 211,000 cycles (12 minutes in the simulator). The
   receive fill (``+fill=rx``, about 440,000 cycles) reached 95.0% in a hand
   run of the plain Verilator build and is not in the suite.
-* ``dfc_meter`` synthesized alone misses 3,125 ps by 0.3 ps in the ideal-clock
-  report (5 ps of slack by the estimate), on its peak-token loop. Inside
-  ``dfc_cntmtr`` the unit meets with 43 ps. See ``syn/README.rst``.
 
 Weaknesses
 ----------
@@ -62,18 +55,21 @@ Weaknesses
 * The ``slot_pace`` proof of ``dfc_hdr_queue`` needs most of its 100 s limit
   on a loaded machine. It ran out of time once in ``make formal`` at a load
   average above 40 and passed in 87 s when run alone at the same load.
+* The frame end report queues are sized from the slot arithmetic (20 reports
+  per receive port, 11 per transmit port) and the counter checker asserts
+  that bound, but no test yet drives a port with back-to-back three-beat
+  frames behind a full header queue, which is the case that fills them.
+* The end report rules of the ingress (the true length and which frames owe a
+  report) are checked by the ingress checker in simulation only. The ingress
+  proof connects the new outputs but states no property about them.
+* The unit test of the counters and meters expects a held update in the exact
+  cycle the microarchitecture gives (the first free cycle, port 0 first). The
+  interface allows a window of six cycles, so a change of that choice needs
+  the unit test's model changed with it.
+* A charge at a frame's end goes to whatever its meter holds then. If an
+  MTR_WRITE reconfigured the meter in between, the charge uses the color
+  given under the old configuration on the new buckets, and a meter disabled
+  in between takes no charge.
 
 Failing tests
 -------------
-
-* test: length_true fails because the correction at ``tlast`` is not built.
-  Twelve 1,514-byte frames whose IPv4 total length says 46 count 720 bytes
-  instead of 18,168, and stay green where the reference meter turns them
-  yellow and red.
-* test: length_limits fails because the correction at ``tlast`` is not built.
-  Frames longer than the window are counted with their estimated length.
-* test: length_line_rate fails because the correction at ``tlast`` is not
-  built. Counter reads and colors differ from the true-length model from the
-  first round.
-* test: length_reset fails because the correction at ``tlast`` is not built.
-  The instance that is not reset counts its 9,000-byte frames as 60 bytes.
