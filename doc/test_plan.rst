@@ -102,7 +102,9 @@ length_limits     Frames of 128 and 129 bytes of every length kind, non-IP and
                   and counter read back at the end.
 length_line_rate  Long frames of random length and length kind back to back at
                   line rate on one counter and one meter whose colors change,
-                  with counter reads while updates are held.
+                  with counter reads and clears, then long frames beside
+                  64-byte frames on one meter with a read in every update slot,
+                  so reads and colors meet held updates in doubt.
 length_reset      Each instance reset while two updates are held, with tlast
                   in and after the reset, a long frame in the first cycle after
                   it, counters read 0, and long frames again.

@@ -571,6 +571,23 @@ void test_length_line_rate(Bench& bench) {
     bench.run(1200);
   }
 
+  // Meet the held updates with a counter read in every update slot, and the held charges with
+  // the 64-byte frames of the other port on the same meter
+  std::printf("long frames on port 0 and 64-byte frames on port 1, with a read in every update "
+              "slot\n");
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    for (int i = 0; i < frames; ++i)
+      send_tallied(bench, in, 0, 0, random_long_frame(bench), tallies);
+    for (int i = 0; i < 40 * frames; ++i)
+      send_tallied(bench, in, 1, 0, bench.make_frame(length_frame(0, 64, kTrueIp)), tallies);
+    for (int i = 0; i < 6 * frames; ++i)
+      read_counter(bench, in, used[w][i % used[w].size()], false);
+  }
+  bench.wait_until([&] { return macs_idle(bench) && rings_idle(bench); }, 100000,
+                   "the mixed frames and reads");
+  bench.drain();
+
   probe_meters(bench, {0}, 250, tallies);
   read_back_counters(bench, used, tallies, cleared);
   for (int w = 0; w < 2; ++w) {
@@ -581,6 +598,8 @@ void test_length_line_rate(Bench& bench) {
     require(bench, in, in.post.colors[DEF_COLOR_GREEN] && in.post.colors[DEF_COLOR_YELLOW] &&
                            in.post.colors[DEF_COLOR_RED], "every color");
     require(bench, in, in.post.meter_drops > 0, "a red drop");
+    require(bench, in, in.post.colored_in_doubt > 0, "a header colored with a charge in doubt");
+    require(bench, in, in.post.reads_in_doubt > 0, "a counter read with a held update in doubt");
     bench.check_stats(w);
   }
   print_length_figures(bench);
