@@ -51,3 +51,29 @@ pnr:
 	@command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) is not installed"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no flow in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
 	OPENROAD_EXE=$$(command -v $(PNR)) pnr/run.sh $(BUILD)/pnr $(PNR_LEVELS)
+
+# Hierarchical synthesis
+#
+# Every block of syn/blocks.txt is synthesized once with its child blocks as
+# black boxes, then the netlists are stitched and timed level by level.
+SYNTH_BLOCK_DIR ?= $(BUILD)/synth-block
+SYNTH_THREADS ?= 4
+SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS)
+
+synth-block:
+	$(SYNTH_BLOCK) --steps synth,time,table
+
+# Prove every block's netlist against its RTL
+equiv:
+	$(SYNTH_BLOCK) --steps synth,equiv
+
+# Unit tests on the netlists of their units, from unknown values
+GATE_SIM_DIR ?= $(BUILD)/gate-sim
+
+gate-sim:
+	$(SYNTH_BLOCK) --top dfc_cntmtr_rx --steps synth
+	$(SYNTH_BLOCK) --top dfc_parser --steps synth
+	$(PYTHON) tools/gate_sim.py --out $(GATE_SIM_DIR) \
+	  --drop dv/checkers/dfc_ram_checker.sv \
+	  --test cntmtr:$(SYNTH_BLOCK_DIR)/units/dfc_cntmtr_rx/net.v:dfc_cntmtr:rtl/core/dfc_cntmtr.v:DIRECTION=0 \
+	  --test parser:$(SYNTH_BLOCK_DIR)/units/dfc_parser/net.v:dfc_parser:rtl/core/dfc_parser.v

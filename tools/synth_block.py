@@ -1,0 +1,618 @@
+#!/usr/bin/env python3
+"""Hierarchical synthesis of the block with gatesyn."""
+
+import argparse
+import hashlib
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+TOOLS = os.path.dirname(os.path.abspath(__file__))
+BOX_LINE = re.compile(r"^// (\S+): (\w+)(?: #\((.*)\))?\s*$")
+PARAM = re.compile(r"\.(\w+)\(([^()]*)\)")
+NUMBER = re.compile(r"^(\d+)'s?([hdbo])([0-9a-fA-F_]+)$")
+MODULE_LINE = re.compile(r"^module (\S+?)\s*\(")
+
+
+def log(text):
+    print(f"synth-block: {text}", flush=True)
+
+
+def load_blocks(path):
+    blocks = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].split()
+            if not line:
+                continue
+            name, module, kind = line[0], line[1], line[2]
+            if kind not in ("macro", "unit"):
+                sys.exit(f"synth-block: {path}: {name} has kind {kind}, not macro or unit")
+            params = {}
+            for word in line[3:]:
+                key, value = word.split("=", 1)
+                params[key] = int(value)
+            blocks[name] = {"name": name, "module": module, "kind": kind, "params": params}
+    return blocks
+
+
+def parse_value(text):
+    text = text.strip()
+    match = NUMBER.match(text)
+    if match:
+        base = {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(2)]
+        return int(match.group(3).replace("_", ""), base)
+    return int(text)
+
+
+def find_block(blocks, module, params):
+    for block in blocks.values():
+        if block["module"] == module and block["params"] == params:
+            return block["name"]
+    words = " ".join(f"{key}={value}" for key, value in sorted(params.items()))
+    sys.exit(f"synth-block: no row in the block table for {module} {words}")
+
+
+def children(blocks, unit_dir):
+    """Map each black box of a block's netlist to the block row that builds it."""
+    found = {}
+    boxes = os.path.join(unit_dir, "ref.v.boxes")
+    with open(boxes) as handle:
+        for line in handle:
+            match = BOX_LINE.match(line)
+            if not match:
+                continue
+            box, module, text = match.groups()
+            params = {}
+            for key, value in PARAM.findall(text or ""):
+                params[key] = parse_value(value)
+            found[box] = find_block(blocks, module, params)
+    # A box without parameters keeps its module name
+    with open(boxes) as handle:
+        for line in handle:
+            match = MODULE_LINE.match(line)
+            if match and match.group(1) not in found:
+                module = match.group(1)
+                found[module] = find_block(blocks, module, {})
+    return found
+
+
+def stamp(args, block, sources):
+    digest = hashlib.sha256()
+    for path in [args.file_list, args.sdc, args.blocks, os.path.join(TOOLS, "synth_unit.tcl")] + sources:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    digest.update(json.dumps(block, sort_keys=True).encode())
+    return digest.hexdigest()
+
+
+def read_sources(file_list):
+    sources = []
+    with open(file_list) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if not line:
+                continue
+            if line.startswith("+incdir+"):
+                for folder in line.split("+")[2:]:
+                    if folder:
+                        for name in sorted(os.listdir(folder)):
+                            sources.append(os.path.join(folder, name))
+            elif not line.startswith("+") and not line.startswith("-"):
+                sources.append(line)
+    return sources
+
+
+def synthesize(args, blocks, name, sources):
+    block = blocks[name]
+    unit_dir = os.path.join(args.out, "units", name)
+    os.makedirs(unit_dir, exist_ok=True)
+    key = stamp(args, block, sources)
+    stamp_path = os.path.join(unit_dir, "stamp")
+    if os.path.exists(stamp_path) and open(stamp_path).read() == key:
+        log(f"{name} is up to date")
+        return
+    if os.path.exists(stamp_path):
+        os.remove(stamp_path)
+    params = " ".join(f"{k}={v}" for k, v in block["params"].items())
+    boxes = " ".join(sorted({b["module"] for b in blocks.values()}))
+    log(f"{name}: {block['module']} {params}")
+    start = time.time()
+    command = ["/usr/bin/time", "-v", "-o", os.path.join(unit_dir, "time.txt"),
+               "gatesyn", os.path.join(TOOLS, "synth_unit.tcl"), block["module"], args.file_list,
+               args.sdc, unit_dir, str(args.threads), params, boxes]
+    with open(os.path.join(unit_dir, "synth.log"), "w") as output:
+        status = subprocess.call(command, stdout=output, stderr=subprocess.STDOUT)
+    peak = peak_memory(unit_dir)
+    log(f"{name} took {time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB")
+    if status != 0:
+        sys.exit(f"synth-block: {name} failed, see {unit_dir}/synth.log")
+    with open(stamp_path, "w") as handle:
+        handle.write(key)
+
+
+def peak_memory(unit_dir):
+    try:
+        with open(os.path.join(unit_dir, "time.txt")) as handle:
+            for line in handle:
+                if "Maximum resident set size" in line:
+                    return int(line.split(":")[1]) * 1000
+    except OSError:
+        pass
+    return 0
+
+
+def rename(args, blocks, name):
+    """Write the block's netlist under its own module name, its boxes named as blocks."""
+    unit_dir = os.path.join(args.out, "units", name)
+    mapping = children(blocks, unit_dir)
+    module = blocks[name]["module"]
+    text = open(os.path.join(unit_dir, "net.v")).read()
+    defined = re.findall(r"^module (\S+?)\s*\(", text, re.M)
+    names = {module: name}
+    for other in defined:
+        if other != module:
+            names[other] = f"{name}__{other}"
+    names.update(mapping)
+
+    def swap(match):
+        return match.group(1) + names.get(match.group(2), match.group(2)) + match.group(3)
+
+    text = re.sub(r"^(module )(\S+?)(\s*\()", swap, text, flags=re.M)
+    text = re.sub(r"^(\s+)([A-Za-z_]\w*)(\s+(?:#\(|\\|[A-Za-z_]))", swap, text, flags=re.M)
+    path = os.path.join(unit_dir, f"{name}.v")
+    with open(path + ".part", "w") as handle:
+        handle.write(text)
+    os.replace(path + ".part", path)
+    return sorted(set(mapping.values()))
+
+
+def walk(args, blocks, top, sources):
+    """Synthesize top down, so that each parent names the parameters of its children."""
+    tree = {}
+    queue = [top]
+    while queue:
+        name = queue.pop(0)
+        if name in tree:
+            continue
+        synthesize(args, blocks, name, sources)
+        tree[name] = rename(args, blocks, name)
+        queue.extend(tree[name])
+    return tree
+
+
+def descendants(tree, name, stop_at_macros, blocks):
+    found = []
+    for child in tree[name]:
+        if stop_at_macros and blocks[child]["kind"] == "macro":
+            continue
+        found.append(child)
+        found.extend(descendants(tree, child, stop_at_macros, blocks))
+    return list(dict.fromkeys(found))
+
+
+def stitch(args, blocks, tree):
+    """Write each macro with its units, and each macro with all below it."""
+    folder = os.path.join(args.out, "netlists")
+    os.makedirs(folder, exist_ok=True)
+    for name in tree:
+        if blocks[name]["kind"] != "macro":
+            continue
+        for suffix, stop in (("_full", False), ("", True)):
+            parts = [name] + descendants(tree, name, stop, blocks)
+            path = os.path.join(folder, f"{name}{suffix}.v")
+            with open(path + ".part", "w") as output:
+                for part in reversed(parts):
+                    with open(os.path.join(args.out, "units", part, f"{part}.v")) as handle:
+                        output.write(handle.read())
+            os.replace(path + ".part", path)
+        log(f"{name}: netlists/{name}.v holds {', '.join(parts[1:]) or 'nothing below'}")
+    with open(os.path.join(args.out, "tree.json"), "w") as handle:
+        json.dump(tree, handle, indent=1)
+
+
+def load_models(path):
+    """Blocks whose parents are timed with their extracted models."""
+    models = {}
+    if not os.path.exists(path):
+        return models
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                models[words[0]] = words[1:]
+    return models
+
+
+def instance_paths(args, tree, top):
+    """The instance path of every block below top."""
+    paths = {"": top}
+
+    def visit(name, prefix):
+        text = open(os.path.join(args.out, "units", name, f"{name}.v")).read()
+        for child in tree.get(name, []):
+            pattern = rf"^\s+{re.escape(child)}\s+(\\\S+|\w+)\s*\("
+            for instance in re.findall(pattern, text, re.M):
+                path = prefix + instance.lstrip("\\")
+                paths[path] = child
+                visit(child, path + ".")
+
+    visit(top, "")
+    return paths
+
+
+def owner(paths, point):
+    """The instance path of the innermost block that holds a timing point."""
+    best = ""
+    for path in paths:
+        if path and point.startswith(path + ".") and len(path) > len(best):
+            best = path
+    return best
+
+
+def post_order(tree, name, seen):
+    order = []
+    if name in seen:
+        return order
+    seen.add(name)
+    for child in tree[name]:
+        order.extend(post_order(tree, child, seen))
+    order.append(name)
+    return order
+
+
+def run_logged(command, log_path, env=None):
+    with open(log_path, "w") as output:
+        return subprocess.call(command, stdout=output, stderr=subprocess.STDOUT, env=env)
+
+
+def block_model(args, blocks, tree, name, models_dir):
+    """Extract the timing model of a block from its whole netlist."""
+    os.makedirs(models_dir, exist_ok=True)
+    lib = os.path.join(models_dir, f"{name}.lib")
+    netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
+    if os.path.exists(lib) and os.path.getmtime(lib) > os.path.getmtime(netlist):
+        return lib
+    env = dict(os.environ, MODEL_TOP=name, MODEL_NETLIST=netlist, MODEL_SDC=args.model_sdc,
+               MODEL_LIB=lib + ".part", MODEL_BELOW="")
+    log(f"{name}: extracting its timing model")
+    start = time.time()
+    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(models_dir, f"{name}.time"),
+                         "laypnr", "-no_init", "-exit", os.path.join(TOOLS, "block_model.tcl")],
+                        os.path.join(models_dir, f"{name}.log"), env)
+    if status != 0 or not os.path.exists(lib + ".part"):
+        sys.exit(f"synth-block: the model of {name} failed, see {models_dir}/{name}.log")
+    os.replace(lib + ".part", lib)
+    log(f"{name}: model written in {time.time() - start:.0f} s")
+    return lib
+
+
+def parse_misses(path):
+    misses = []
+    endpoint = None
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"^Endpoint (\S+), slack (\S+)", line)
+            if match:
+                endpoint = (match.group(1), float(match.group(2)))
+                continue
+            match = re.match(r"^Startpoint (\S+),", line)
+            if match and endpoint:
+                misses.append((match.group(1), endpoint[0], endpoint[1]))
+                endpoint = None
+    return misses
+
+
+def time_blocks(args, blocks, tree, top):
+    models = load_models(args.models)
+    models_dir = os.path.join(args.out, "models")
+    results = {}
+    for name in post_order(tree, top, set()):
+        if blocks[name]["kind"] != "macro":
+            continue
+        use = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
+        libs = [block_model(args, blocks, tree, m, models_dir) for m in use]
+        if use:
+            parts = [name]
+            stack = list(tree[name])
+            while stack:
+                child = stack.pop(0)
+                if child in use or child in parts:
+                    continue
+                parts.append(child)
+                stack.extend(tree[child])
+            netlist = os.path.join(args.out, "netlists", f"{name}_timing.v")
+            with open(netlist + ".part", "w") as output:
+                for part in reversed(parts):
+                    with open(os.path.join(args.out, "units", part, f"{part}.v")) as handle:
+                        output.write(handle.read())
+            os.replace(netlist + ".part", netlist)
+        else:
+            netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
+        out_dir = os.path.join(args.out, "timing", name)
+        os.makedirs(out_dir, exist_ok=True)
+        how = f" with the models of {', '.join(use)}" if use else ""
+        log(f"{name}: timing the stitched netlist{how}")
+        start = time.time()
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                             "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, netlist, args.sdc,
+                             out_dir, str(args.threads), " ".join(libs)],
+                            os.path.join(out_dir, "time.log"))
+        peak = peak_memory(out_dir)
+        if status != 0:
+            sys.exit(f"synth-block: timing {name} failed after {time.time() - start:.0f} s, "
+                     f"peak {peak / 1e9:.2f} GB, see {out_dir}/time.log")
+        paths = instance_paths(args, tree, name)
+        misses = parse_misses(os.path.join(out_dir, "misses.rpt"))
+        lines = []
+        crossing = 0
+        for start_point, end_point, slack in misses:
+            start_owner = owner(paths, start_point)
+            end_owner = owner(paths, end_point)
+            kind = "inter-unit" if start_owner != end_owner else "in-unit"
+            crossing += kind == "inter-unit"
+            lines.append(f"{slack:10.1f}  {kind:10s}  {paths[start_owner]:18s} {start_point}  ->  "
+                         f"{paths[end_owner]:18s} {end_point}")
+        with open(os.path.join(out_dir, "paths_missed.txt"), "w") as handle:
+            handle.write(f"# {name}: {len(misses)} missed endpoints, {crossing} between blocks{how}\n")
+            handle.write("\n".join(lines) + ("\n" if lines else ""))
+        results[name] = {"models": use, "peak": peak, "misses": len(misses), "inter_unit": crossing}
+        log(f"{name}: {len(misses)} missed endpoints, {crossing} between blocks, "
+            f"{time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB; see timing/{name}")
+    return results
+
+
+def equivalence(args, blocks, tree, top):
+    """Prove each block's netlist against its RTL, child blocks compared at their pins."""
+    lib_dir = os.path.join(os.environ["FLOW_HOME"], "platforms", "asap7", "lib", "NLDM")
+    libs = []
+    for group in ("SIMPLE", "AO", "OA", "INVBUF", "SEQ"):
+        found = sorted(f for f in os.listdir(lib_dir)
+                       if f.startswith(f"asap7sc7p5t_{group}_RVT_SS_nldm_") and ".lib" in f)
+        libs.append(os.path.join(lib_dir, found[0]))
+    for macro in ("fakeram7_256x256", "fakeram7_256x32", "fakeregfile_128x64"):
+        libs.append(os.path.join(lib_dir, f"{macro}.lib"))
+    results = {}
+    for name in post_order(tree, top, set()):
+        unit_dir = os.path.join(args.out, "units", name)
+        work = os.path.join(args.out, "equiv", name)
+        inputs = os.path.join(work, "in")
+        if os.path.exists(work):
+            shutil.rmtree(work)
+        os.makedirs(inputs)
+        for part in ("ref.v", "ref.v.boxes", "net.v"):
+            shutil.copy(os.path.join(unit_dir, part), inputs)
+        shutil.copytree(os.path.join(unit_dir, "stages"), os.path.join(inputs, "stages"))
+        module = blocks[name]["module"]
+        quoted = ", ".join(f"'{lib}'" for lib in libs)
+        with open(os.path.join(work, "job.yaml"), "w") as job:
+            job.write("input_paths:\n"
+                      "  - ['in/ref.v', 'in/ref.v.boxes']\n"
+                      "  - ['in/net.v', 'in/ref.v.boxes']\n"
+                      f"verilog_design1_top: '{module}'\n"
+                      f"verilog_design2_top: '{module}'\n"
+                      f"liberty_files: [{quoted}]\n"
+                      "mode: replace\n"
+                      "golden_x: free\n"
+                      "coarse_cells: true\n"
+                      "clock: ['clk']\n"
+                      "hints: ['in/stages']\n"
+                      f"budget_wall_s: {args.equiv_wall}\n"
+                      f"threads: {args.threads}\n")
+        log(f"{name}: proving the netlist against the RTL")
+        start = time.time()
+        status = subprocess.call(["/usr/bin/time", "-v", "-o", "time.txt", "eqcheck", "--config", "job.yaml"],
+                                 cwd=work, stdout=open(os.path.join(work, "eqcheck.log"), "w"),
+                                 stderr=subprocess.STDOUT)
+        verdict = ""
+        for line in open(os.path.join(work, "eqcheck.log"), errors="replace"):
+            if "Verdict:" in line:
+                verdict = line.split("Verdict:", 1)[1].strip()
+        word = "pass" if status == 0 else "FAIL"
+        results[name] = (word, status, round(time.time() - start), verdict)
+        log(f"{name}: {word} (exit {status}) in {time.time() - start:.0f} s: {verdict[:120]}")
+    with open(os.path.join(args.out, "equiv", f"summary_{top}.txt"), "w") as handle:
+        for name, (word, status, seconds, verdict) in results.items():
+            handle.write(f"{name:20s} {word:5s} exit {status}  {seconds:5d} s  {verdict}\n")
+    failed = [name for name, result in results.items() if result[0] != "pass"]
+    log(f"equivalence: {len(results) - len(failed)} of {len(results)} blocks proved"
+        + (f", failed: {' '.join(failed)}" if failed else ""))
+    return not failed
+
+
+def own_cells(args, name):
+    """Cells, flops, macros and area of a block without its child blocks."""
+    counts = {"cells": 0, "flops": 0, "macros": 0, "area": 0.0, "macro_area": 0.0}
+    with open(os.path.join(args.out, "units", name, "cells.rpt")) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) != 3 or not words[0].isdigit() or words[1] == "-":
+                continue
+            count, area, cell = int(words[0]), float(words[1]), words[2]
+            if cell == "cells" or cell.startswith("dfc_"):
+                continue
+            counts["cells"] += count
+            counts["area"] += area
+            if cell.startswith("DFF") or cell.startswith("ASYNC_DFF"):
+                counts["flops"] += count
+            if cell.startswith("fakeram") or cell.startswith("fakeregfile"):
+                counts["macros"] += count
+                counts["macro_area"] += area
+    return counts
+
+
+def child_counts(args, tree, name):
+    text = open(os.path.join(args.out, "units", name, f"{name}.v")).read()
+    found = {}
+    for child in tree[name]:
+        found[child] = len(re.findall(rf"^\s+{re.escape(child)}\s+(?:\\\S+|\w+)\s*\(", text, re.M))
+    return found
+
+
+def total_cells(args, tree, name, memo):
+    if name in memo:
+        return memo[name]
+    total = own_cells(args, name)
+    for child, count in child_counts(args, tree, name).items():
+        below = total_cells(args, tree, child, memo)
+        for key in total:
+            total[key] += count * below[key]
+    memo[name] = total
+    return total
+
+
+def read_timing(args, name):
+    folder = os.path.join(args.out, "timing", name)
+    slack, start, end = None, "", ""
+    try:
+        for line in open(os.path.join(folder, "wns.rpt")):
+            if line.startswith("worst slack"):
+                slack = float(line.split()[2])
+        for line in open(os.path.join(folder, "worst_path.rpt")):
+            match = re.match(r"^Endpoint (\S+),", line)
+            if match:
+                end = match.group(1)
+            match = re.match(r"^Startpoint (\S+),", line)
+            if match:
+                start = match.group(1)
+    except (OSError, ValueError, IndexError):
+        return None
+    return slack, start, end
+
+
+def read_power(args, name):
+    try:
+        for line in open(os.path.join(args.out, "timing", name, "power.rpt")):
+            words = line.split()
+            if words and words[0] == "total":
+                return float(words[-1])
+    except (OSError, ValueError):
+        pass
+    return None
+
+
+def summary(args, blocks, tree, top):
+    """One table of every level, and the area of every unit."""
+    memo = {}
+    models = load_models(args.models)
+    lines = ["Level table (slow corner, syn/dfc_top.sdc)", ""]
+    lines.append(f"{'level':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} "
+                 f"{'slack ps':>9s}  worst path")
+    status = True
+    for name in post_order(tree, top, set()):
+        if blocks[name]["kind"] != "macro":
+            continue
+        total = total_cells(args, tree, name, memo)
+        timing = read_timing(args, name)
+        if timing is None or timing[0] is None:
+            slack_text, path = "missing", "timing report missing"
+            status = False
+        else:
+            slack_text = f"{timing[0]:.1f}"
+            path = f"{timing[1]} -> {timing[2]}"
+        used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
+        if used:
+            path += f" (timed with the models of {', '.join(used)})"
+        lines.append(f"{name:18s} {total['cells']:10d} {total['flops']:9d} {total['macros']:7d} "
+                     f"{total['area']:11.1f} {slack_text:>9s}  {path}")
+    lines += ["", "Unit table (each block once, without its child blocks)", ""]
+    lines.append(f"{'unit':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} {'synth slack':>11s}")
+    for name in post_order(tree, top, set()):
+        own = own_cells(args, name)
+        slack = ""
+        for line in open(os.path.join(args.out, "units", name, "results.rpt")):
+            if line.startswith("worst slack"):
+                slack = line.split()[2]
+        lines.append(f"{name:18s} {own['cells']:10d} {own['flops']:9d} {own['macros']:7d} "
+                     f"{own['area']:11.1f} {slack:>11s}")
+    segment = args.memory_block
+    lines += ["", f"Area of {segment} in each level", ""]
+    share_memo = {}
+
+    def segment_area(name):
+        if name in share_memo:
+            return share_memo[name]
+        if name == segment:
+            value = own_cells(args, name)["area"]
+        else:
+            value = sum(count * segment_area(child) for child, count in child_counts(args, tree, name).items())
+        share_memo[name] = value
+        return value
+
+    for name in post_order(tree, top, set()):
+        if blocks[name]["kind"] == "macro" and name != segment:
+            total = total_cells(args, tree, name, memo)["area"]
+            lines.append(f"{name:18s} {segment_area(name):11.1f} of {total:11.1f} um2, "
+                         f"{100 * segment_area(name) / total:5.1f} %")
+    lines += ["", "Power without vectors at the clock of the constraints (W)", ""]
+    for name in post_order(tree, top, set()):
+        if blocks[name]["kind"] != "macro":
+            continue
+        power = read_power(args, name)
+        used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
+        note = ""
+        for model in used:
+            model_power = read_power(args, model)
+            count = instances_below(args, tree, name, model, used)
+            if power is not None and model_power is not None:
+                power += count * model_power
+                note = f" (with {count} x {model} from its own estimate)"
+            else:
+                power = None
+        lines.append(f"{name:18s} {'missing' if power is None else f'{power:.3f}'}{note}")
+    text = "\n".join(lines) + "\n"
+    with open(os.path.join(args.out, f"summary_{top}.txt"), "w") as handle:
+        handle.write(text)
+    print(text, end="")
+    return status
+
+
+def instances_below(args, tree, name, target, stop):
+    total = 0
+    for child, count in child_counts(args, tree, name).items():
+        if child == target:
+            total += count
+        elif child not in stop:
+            total += count * instances_below(args, tree, child, target, stop)
+    return total
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--blocks", default="syn/blocks.txt")
+    parser.add_argument("--file-list", default="rtl/dfc_top.f")
+    parser.add_argument("--sdc", default="syn/dfc_top.sdc")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--threads", type=int, default=4)
+    parser.add_argument("--models", default="syn/block_models.txt")
+    parser.add_argument("--model-sdc", default="syn/block_model.sdc")
+    parser.add_argument("--top", default="dfc_top", help="block to start from")
+    parser.add_argument("--memory-block", default="dfc_wcam_segment", help="block whose share of the area is given")
+    parser.add_argument("--steps", default="synth,time", help="synth, time, table, equiv")
+    parser.add_argument("--equiv-wall", type=int, default=1800, help="seconds for one proof")
+    args = parser.parse_args()
+    steps = args.steps.split(",")
+    blocks = load_blocks(args.blocks)
+    if args.top not in blocks:
+        sys.exit(f"synth-block: {args.top} is not in {args.blocks}")
+    sources = read_sources(args.file_list)
+    tree = walk(args, blocks, args.top, sources)
+    stitch(args, blocks, tree)
+    log(f"{len(tree)} blocks under {args.top} synthesized and stitched in {args.out}")
+    if "time" in steps:
+        time_blocks(args, blocks, tree, args.top)
+    ok = True
+    if "table" in steps:
+        ok = summary(args, blocks, tree, args.top) and ok
+    if "equiv" in steps:
+        ok = equivalence(args, blocks, tree, args.top) and ok
+    if not ok:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
