@@ -26,6 +26,11 @@ set_input_delay -clock clk -min 30 $unit_inputs
 set_output_delay -clock clk -max 625 $unit_outputs
 set_output_delay -clock clk -min -20 $unit_outputs
 
+# The groups below name the ports of dfc_top and the same ports of dfc_core
+# (s_rx_cmd_tdata and s_cmd_tdata), so that a core is timed alone as it is
+# within the block. A unit port of one of these names is wired straight to
+# the block's port.
+#
 # Every minimum input delay below is 30 ps, the fastest clock-to-output of a
 # launching flop at the fast corner with no logic after it. Every minimum
 # output delay is -20 ps, the hold time of a capturing flop with no logic
@@ -44,7 +49,7 @@ set_input_delay -clock clk -min 30 $reset_ports
 # The taps are driven straight from the MAC receive registers in the packet
 # datapath, which is placed next to the block. The 800 ps cover their
 # clock-to-output and the route into the block.
-set tap_ports [get_ports -quiet {s_*_port*_t*}]
+set tap_ports [get_ports -quiet {s_*_port*_t* s_port*_t*}]
 set_input_delay -clock clk -max 800 $tap_ports
 set_input_delay -clock clk -min 30 $tap_ports
 
@@ -60,14 +65,14 @@ set_input_delay -clock clk -min 30 $time_ports
 #
 # The command beats come from the output register of the host DMA ring,
 # which sits further away than the datapath.
-set cmd_in_ports [get_ports -quiet {s_*_cmd_tvalid s_*_cmd_tdata* s_*_cmd_tlast}]
+set cmd_in_ports [get_ports -quiet {s_*_cmd_tvalid s_*_cmd_tdata* s_*_cmd_tlast s_cmd_tvalid s_cmd_tdata* s_cmd_tlast}]
 set_input_delay -clock clk -max 1040 $cmd_in_ports
 set_input_delay -clock clk -min 30 $cmd_in_ports
 
 # The DMA engine needs a third of the period to act on the ring's ready.
 # Note that ready depends on the command beat in the same cycle, so the path
 # from s_*_cmd_tdata to s_*_cmd_tready gets what the two budgets leave.
-set cmd_out_ports [get_ports -quiet {s_*_cmd_tready}]
+set cmd_out_ports [get_ports -quiet {s_*_cmd_tready s_cmd_tready}]
 set_output_delay -clock clk -max 1040 $cmd_out_ports
 set_output_delay -clock clk -min -20 $cmd_out_ports
 
@@ -75,11 +80,11 @@ set_output_delay -clock clk -min -20 $cmd_out_ports
 #
 # The completion sink may decode its ready from FIFO state in the same cycle,
 # so ready arrives at 40 percent of the period.
-set cpl_in_ports [get_ports -quiet {m_*_cpl_tready}]
+set cpl_in_ports [get_ports -quiet {m_*_cpl_tready m_cpl_tready}]
 set_input_delay -clock clk -max 1250 $cpl_in_ports
 set_input_delay -clock clk -min 30 $cpl_in_ports
 
-set cpl_out_ports [get_ports -quiet {m_*_cpl_tvalid m_*_cpl_tdata*}]
+set cpl_out_ports [get_ports -quiet {m_*_cpl_tvalid m_*_cpl_tdata* m_cpl_tvalid m_cpl_tdata*}]
 set_output_delay -clock clk -max 1040 $cpl_out_ports
 set_output_delay -clock clk -min -20 $cpl_out_ports
 
@@ -87,7 +92,7 @@ set_output_delay -clock clk -min -20 $cpl_out_ports
 #
 # The result record goes to the editor input register in the packet
 # datapath, next to the block.
-set res_ports [get_ports -quiet {m_*_res_t*}]
+set res_ports [get_ports -quiet {m_*_res_t* m_res_t*}]
 set_output_delay -clock clk -max 800 $res_ports
 set_output_delay -clock clk -min -20 $res_ports
 
@@ -95,11 +100,11 @@ set_output_delay -clock clk -min -20 $res_ports
 #
 # The AXI4-Lite interconnect decodes addresses and arbitrates in the cycle,
 # so both directions get 40 percent of the period.
-set axil_in_ports [get_ports -quiet -filter {direction == input} {s_*_axil_*}]
+set axil_in_ports [get_ports -quiet -filter {direction == input} {s_*_axil_* s_axil_*}]
 set_input_delay -clock clk -max 1250 $axil_in_ports
 set_input_delay -clock clk -min 30 $axil_in_ports
 
-set axil_out_ports [get_ports -quiet -filter {direction == output} {s_*_axil_*}]
+set axil_out_ports [get_ports -quiet -filter {direction == output} {s_*_axil_* s_axil_*}]
 set_output_delay -clock clk -max 1250 $axil_out_ports
 set_output_delay -clock clk -min -20 $axil_out_ports
 
@@ -107,7 +112,7 @@ set_output_delay -clock clk -min -20 $axil_out_ports
 #
 # The interrupt controller is far from the block, so the level output gets
 # half the period.
-set irq_ports [get_ports -quiet {rx_irq tx_irq}]
+set irq_ports [get_ports -quiet {rx_irq tx_irq irq}]
 set_output_delay -clock clk -max 1560 $irq_ports
 set_output_delay -clock clk -min -20 $irq_ports
 
