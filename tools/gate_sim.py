@@ -77,7 +77,18 @@ def wrap(netlist, module, source, fixed, out_dir):
     return [net_path, wrapper]
 
 
-def file_list(unit_dir, replaced, out_dir, extra):
+def strip_bind(source, out_dir):
+    """A copy of a checker file without its bind, which probes RTL registers."""
+    text = (ROOT / source).read_text()
+    cut = re.search(r"^bind\s", text, re.M)
+    if not cut:
+        sys.exit(f"gate-sim: {source} holds no bind")
+    path = out_dir / Path(source).name
+    path.write_text(text[:cut.start()])
+    return str(path)
+
+
+def file_list(unit_dir, replaced, out_dir, extra, rebind):
     """The unit's file list with its RTL in place of the netlist and the cell models added."""
     words = []
     for line in (unit_dir / "files.f").read_text().splitlines():
@@ -90,8 +101,11 @@ def file_list(unit_dir, replaced, out_dir, extra):
             continue
         if word in replaced:
             continue
+        if word in rebind:
+            words.append(strip_bind(word, out_dir))
+            words.append(rebind[word])
+            continue
         words.append(word)
-    words = [w for w in words if not w.endswith(".sv") or "checkers" in w or "/unit/" in w]
     tb = [w for w in words if w.endswith(f"tb_{unit_dir.name}.sv")]
     words = [w for w in words if w not in tb]
     words += [str(p) for p in cell_models()] + [str(p) for p in extra]
@@ -107,6 +121,8 @@ def main():
                         help="UNIT:NETLIST:MODULE:SOURCE[:NAME=VALUE..], a unit test and the netlist of its design")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--drop", action="append", default=[], help="a file of the unit's list that binds into RTL")
+    parser.add_argument("--rebind", action="append", default=[],
+                        help="CHECKER=BIND: the checker without its own bind, and this bind in its place")
     args = parser.parse_args()
     out = Path(args.out).resolve()
     failed = []
@@ -118,7 +134,8 @@ def main():
         work = out / unit
         work.mkdir(parents=True, exist_ok=True)
         extra = wrap(netlist, module, source, fixed, work)
-        files = file_list(unit_dir, set(args.drop), work, extra)
+        rebind = dict(item.split("=", 1) for item in args.rebind)
+        files = file_list(unit_dir, set(args.drop), work, extra, rebind)
         error = run_tests.prepare_unit(ROOT, unit, unit_dir, out / "prepared", args.timeout)
         if error:
             failed.append(f"{unit}: {error}")

@@ -275,7 +275,11 @@ def block_model(args, blocks, tree, name, models_dir):
     os.makedirs(models_dir, exist_ok=True)
     lib = os.path.join(models_dir, f"{name}.lib")
     netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
-    if os.path.exists(lib) and os.path.getmtime(lib) > os.path.getmtime(netlist):
+    with open(netlist, "rb") as handle:
+        key = hashlib.sha256(handle.read()).hexdigest()
+    key_path = lib + ".key"
+    if os.path.exists(lib) and os.path.exists(key_path) and open(key_path).read() == key:
+        log(f"{name}: its timing model is up to date")
         return lib
     env = dict(os.environ, MODEL_TOP=name, MODEL_NETLIST=netlist, MODEL_SDC=args.model_sdc,
                MODEL_LIB=lib + ".part", MODEL_BELOW="")
@@ -287,24 +291,61 @@ def block_model(args, blocks, tree, name, models_dir):
     if status != 0 or not os.path.exists(lib + ".part"):
         sys.exit(f"synth-block: the model of {name} failed, see {models_dir}/{name}.log")
     os.replace(lib + ".part", lib)
+    with open(key_path, "w") as handle:
+        handle.write(key)
     log(f"{name}: model written in {time.time() - start:.0f} s")
     return lib
 
 
 def parse_misses(path):
+    """Every missed endpoint with the start of its worst path."""
     misses = []
-    endpoint = None
     with open(path) as handle:
         for line in handle:
-            match = re.match(r"^Endpoint (\S+), slack (\S+)", line)
+            match = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)", line)
             if match:
-                endpoint = (match.group(1), float(match.group(2)))
-                continue
-            match = re.match(r"^Startpoint (\S+),", line)
-            if match and endpoint:
-                misses.append((match.group(1), endpoint[0], endpoint[1]))
-                endpoint = None
+                misses.append((match.group(3), match.group(1), float(match.group(2))))
     return misses
+
+
+def write_timing_netlist(args, tree, name, use, netlist):
+    """The netlist of a block with its modelled children left as cells.
+
+    A module that two children of the block share is written once for each,
+    renamed in the second, because the netlist reader takes a design whose
+    repeated modules hold repeated modules of their own through its slow path.
+    """
+    emitted = set()
+    texts = []
+    for child in tree[name]:
+        if child in use:
+            continue
+        subtree = []
+        stack = [child]
+        while stack:
+            part = stack.pop(0)
+            if part in use or part in subtree:
+                continue
+            subtree.append(part)
+            stack.extend(tree[part])
+        renames = {part: f"{part}__{child}" for part in subtree if part in emitted}
+        if child in emitted:
+            continue
+        for part in reversed(subtree):
+            text = open(os.path.join(args.out, "units", part, f"{part}.v")).read()
+            for old, new in renames.items():
+                text = re.sub(rf"^(module |\s+){re.escape(old)}(\s*\(|\s+(?:\\|[A-Za-z_]))",
+                              lambda m, new=new: m.group(1) + new + m.group(2), text, flags=re.M)
+            texts.append(text)
+            emitted.add(part)
+        if renames:
+            log(f"{name}: {len(renames)} modules of {child} renamed for the timing netlist")
+    top_text = open(os.path.join(args.out, "units", name, f"{name}.v")).read()
+    with open(netlist + ".part", "w") as output:
+        for text in texts:
+            output.write(text)
+        output.write(top_text)
+    os.replace(netlist + ".part", netlist)
 
 
 def time_blocks(args, blocks, tree, top):
@@ -314,23 +355,13 @@ def time_blocks(args, blocks, tree, top):
     for name in post_order(tree, top, set()):
         if blocks[name]["kind"] != "macro":
             continue
+        if args.levels and name not in args.levels.split(","):
+            continue
         use = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
         libs = [block_model(args, blocks, tree, m, models_dir) for m in use]
         if use:
-            parts = [name]
-            stack = list(tree[name])
-            while stack:
-                child = stack.pop(0)
-                if child in use or child in parts:
-                    continue
-                parts.append(child)
-                stack.extend(tree[child])
             netlist = os.path.join(args.out, "netlists", f"{name}_timing.v")
-            with open(netlist + ".part", "w") as output:
-                for part in reversed(parts):
-                    with open(os.path.join(args.out, "units", part, f"{part}.v")) as handle:
-                        output.write(handle.read())
-            os.replace(netlist + ".part", netlist)
+            write_timing_netlist(args, tree, name, use, netlist)
         else:
             netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
         out_dir = os.path.join(args.out, "timing", name)
@@ -349,16 +380,26 @@ def time_blocks(args, blocks, tree, top):
         paths = instance_paths(args, tree, name)
         misses = parse_misses(os.path.join(out_dir, "misses.rpt"))
         lines = []
+        groups = {}
         crossing = 0
         for start_point, end_point, slack in misses:
             start_owner = owner(paths, start_point)
             end_owner = owner(paths, end_point)
             kind = "inter-unit" if start_owner != end_owner else "in-unit"
             crossing += kind == "inter-unit"
+            key = (kind, paths[start_owner], paths[end_owner])
+            worst = groups.get(key, (0, 0.0, "", ""))
+            groups[key] = (worst[0] + 1, min(worst[1], slack),
+                           start_point if slack <= worst[1] else worst[2],
+                           end_point if slack <= worst[1] else worst[3])
             lines.append(f"{slack:10.1f}  {kind:10s}  {paths[start_owner]:18s} {start_point}  ->  "
                          f"{paths[end_owner]:18s} {end_point}")
         with open(os.path.join(out_dir, "paths_missed.txt"), "w") as handle:
             handle.write(f"# {name}: {len(misses)} missed endpoints, {crossing} between blocks{how}\n")
+            handle.write("# by start and end block: kind, start, end, endpoints, worst slack, worst path\n")
+            for key, (count, worst, start_point, end_point) in sorted(groups.items(), key=lambda i: i[1][1]):
+                handle.write(f"#   {key[0]:10s} {key[1]:18s} {key[2]:18s} {count:6d} {worst:9.1f}  "
+                             f"{start_point} -> {end_point}\n")
             handle.write("\n".join(lines) + ("\n" if lines else ""))
         results[name] = {"models": use, "peak": peak, "misses": len(misses), "inter_unit": crossing}
         log(f"{name}: {len(misses)} missed endpoints, {crossing} between blocks, "
@@ -378,9 +419,22 @@ def equivalence(args, blocks, tree, top):
         libs.append(os.path.join(lib_dir, f"{macro}.lib"))
     results = {}
     for name in post_order(tree, top, set()):
+        if name in args.equiv_skip.split(","):
+            continue
         unit_dir = os.path.join(args.out, "units", name)
         work = os.path.join(args.out, "equiv", name)
         inputs = os.path.join(work, "in")
+        digest = hashlib.sha256()
+        for part in ("ref.v", "net.v"):
+            with open(os.path.join(unit_dir, part), "rb") as handle:
+                digest.update(handle.read())
+        key = digest.hexdigest()
+        passed = os.path.join(args.out, "equiv", f"{name}.passed")
+        if os.path.exists(passed) and open(passed).read().split("\n")[0] == key:
+            verdict = open(passed).read().split("\n", 1)[1].strip()
+            results[name] = ("pass", 0, 0, verdict)
+            log(f"{name}: proved before for the same netlist and reference")
+            continue
         if os.path.exists(work):
             shutil.rmtree(work)
         os.makedirs(inputs)
@@ -413,6 +467,9 @@ def equivalence(args, blocks, tree, top):
             if "Verdict:" in line:
                 verdict = line.split("Verdict:", 1)[1].strip()
         word = "pass" if status == 0 else "FAIL"
+        if status == 0:
+            with open(passed, "w") as handle:
+                handle.write(f"{key}\n{verdict}\n")
         results[name] = (word, status, round(time.time() - start), verdict)
         log(f"{name}: {word} (exit {status}) in {time.time() - start:.0f} s: {verdict[:120]}")
     with open(os.path.join(args.out, "equiv", f"summary_{top}.txt"), "w") as handle:
@@ -593,6 +650,8 @@ def main():
     parser.add_argument("--top", default="dfc_top", help="block to start from")
     parser.add_argument("--memory-block", default="dfc_wcam_segment", help="block whose share of the area is given")
     parser.add_argument("--steps", default="synth,time", help="synth, time, table, equiv")
+    parser.add_argument("--levels", default="", help="time only these macros, by name")
+    parser.add_argument("--equiv-skip", default="", help="leave these blocks to another run")
     parser.add_argument("--equiv-wall", type=int, default=1800, help="seconds for one proof")
     args = parser.parse_args()
     steps = args.steps.split(",")

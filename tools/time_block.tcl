@@ -26,7 +26,7 @@ report_worst_slack -max > $out_dir/wns.rpt
 report_tns -max >> $out_dir/wns.rpt
 report_checks -path_count 1 > $out_dir/worst_path.rpt
 report_checks -path_count 50 -format end > $out_dir/endpoints.rpt
-report_checks -group_path_count 400 -slack_max 0 -fields {startpoint} > $out_dir/misses.rpt
+report_checks -group_path_count 1000000 -slack_max 0 -format end > $out_dir/misses.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt

@@ -75,5 +75,6 @@ gate-sim:
 	$(SYNTH_BLOCK) --top dfc_parser --steps synth
 	$(PYTHON) tools/gate_sim.py --out $(GATE_SIM_DIR) \
 	  --drop dv/checkers/dfc_ram_checker.sv \
+	  --rebind dv/checkers/dfc_cntmtr_checker.sv=dv/gate/dfc_cntmtr_gate_bind.sv \
 	  --test cntmtr:$(SYNTH_BLOCK_DIR)/units/dfc_cntmtr_rx/net.v:dfc_cntmtr:rtl/core/dfc_cntmtr.v:DIRECTION=0 \
 	  --test parser:$(SYNTH_BLOCK_DIR)/units/dfc_parser/net.v:dfc_parser:rtl/core/dfc_parser.v
