@@ -113,6 +113,9 @@ def synthesize(args, blocks, name, sources):
     os.makedirs(unit_dir, exist_ok=True)
     key = stamp(args, block, sources)
     stamp_path = os.path.join(unit_dir, "stamp")
+    if args.reuse and os.path.exists(os.path.join(unit_dir, "net.v")):
+        log(f"{name}: the netlist at hand is used, whatever its sources")
+        return
     if os.path.exists(stamp_path) and open(stamp_path).read() == key:
         log(f"{name} is up to date")
         return
@@ -309,16 +312,20 @@ def parse_misses(path):
 
 
 def write_timing_netlist(args, tree, name, use, netlist):
-    """The netlist of a block with its modelled children left as cells.
+    """The netlist files of a block with its modelled children left as cells.
 
-    A module that two children of the block share is written once for each,
-    renamed in the second, because the netlist reader takes a design whose
-    repeated modules hold repeated modules of their own through its slow path.
+    Each module goes in a file of its own, because the netlist reader takes a
+    very large single file through its slow path. A module that two children
+    of the block share is written once for each, renamed in the second.
     """
+    folder = netlist[:-2]
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
     emitted = set()
-    texts = []
+    files = []
     for child in tree[name]:
-        if child in use:
+        if child in use or child in emitted:
             continue
         subtree = []
         stack = [child]
@@ -329,23 +336,24 @@ def write_timing_netlist(args, tree, name, use, netlist):
             subtree.append(part)
             stack.extend(tree[part])
         renames = {part: f"{part}__{child}" for part in subtree if part in emitted}
-        if child in emitted:
-            continue
         for part in reversed(subtree):
-            text = open(os.path.join(args.out, "units", part, f"{part}.v")).read()
-            for old, new in renames.items():
-                text = re.sub(rf"^(module |\s+){re.escape(old)}(\s*\(|\s+(?:\\|[A-Za-z_]))",
-                              lambda m, new=new: m.group(1) + new + m.group(2), text, flags=re.M)
-            texts.append(text)
+            source = os.path.join(args.out, "units", part, f"{part}.v")
+            if not renames:
+                files.append(source)
+            else:
+                text = open(source).read()
+                for old, new in renames.items():
+                    text = re.sub(rf"^(module |\s+){re.escape(old)}(\s*\(|\s+(?:\\|[A-Za-z_]))",
+                                  lambda m, new=new: m.group(1) + new + m.group(2), text, flags=re.M)
+                path = os.path.join(folder, f"{renames.get(part, part)}.v")
+                with open(path, "w") as output:
+                    output.write(text)
+                files.append(path)
             emitted.add(part)
         if renames:
             log(f"{name}: {len(renames)} modules of {child} renamed for the timing netlist")
-    top_text = open(os.path.join(args.out, "units", name, f"{name}.v")).read()
-    with open(netlist + ".part", "w") as output:
-        for text in texts:
-            output.write(text)
-        output.write(top_text)
-    os.replace(netlist + ".part", netlist)
+    files.append(os.path.join(args.out, "units", name, f"{name}.v"))
+    return files
 
 
 def time_blocks(args, blocks, tree, top):
@@ -360,8 +368,8 @@ def time_blocks(args, blocks, tree, top):
         use = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
         libs = [block_model(args, blocks, tree, m, models_dir) for m in use]
         if use:
-            netlist = os.path.join(args.out, "netlists", f"{name}_timing.v")
-            write_timing_netlist(args, tree, name, use, netlist)
+            netlist = " ".join(write_timing_netlist(
+                args, tree, name, use, os.path.join(args.out, "netlists", f"{name}_timing.v")))
         else:
             netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
         out_dir = os.path.join(args.out, "timing", name)
@@ -420,6 +428,8 @@ def equivalence(args, blocks, tree, top):
     results = {}
     for name in post_order(tree, top, set()):
         if name in args.equiv_skip.split(","):
+            continue
+        if args.equiv_only and name not in args.equiv_only.split(","):
             continue
         unit_dir = os.path.join(args.out, "units", name)
         work = os.path.join(args.out, "equiv", name)
@@ -650,7 +660,9 @@ def main():
     parser.add_argument("--top", default="dfc_top", help="block to start from")
     parser.add_argument("--memory-block", default="dfc_wcam_segment", help="block whose share of the area is given")
     parser.add_argument("--steps", default="synth,time", help="synth, time, table, equiv")
+    parser.add_argument("--reuse", action="store_true", help="use every netlist at hand without checking its sources")
     parser.add_argument("--levels", default="", help="time only these macros, by name")
+    parser.add_argument("--equiv-only", default="", help="prove only these blocks")
     parser.add_argument("--equiv-skip", default="", help="leave these blocks to another run")
     parser.add_argument("--equiv-wall", type=int, default=1800, help="seconds for one proof")
     args = parser.parse_args()
@@ -659,9 +671,17 @@ def main():
     if args.top not in blocks:
         sys.exit(f"synth-block: {args.top} is not in {args.blocks}")
     sources = read_sources(args.file_list)
-    tree = walk(args, blocks, args.top, sources)
-    stitch(args, blocks, tree)
-    log(f"{len(tree)} blocks under {args.top} synthesized and stitched in {args.out}")
+    tree_path = os.path.join(args.out, "tree.json")
+    if args.reuse and "synth" not in steps and os.path.exists(tree_path):
+        with open(tree_path) as handle:
+            tree = json.load(handle)
+        below = set([args.top] + descendants(tree, args.top, False, blocks))
+        tree = {name: children for name, children in tree.items() if name in below}
+        log(f"{len(tree)} blocks under {args.top} taken as stitched before")
+    else:
+        tree = walk(args, blocks, args.top, sources)
+        stitch(args, blocks, tree)
+        log(f"{len(tree)} blocks under {args.top} synthesized and stitched in {args.out}")
     if "time" in steps:
         time_blocks(args, blocks, tree, args.top)
     ok = True

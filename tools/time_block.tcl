@@ -16,8 +16,8 @@ foreach model $models {
 set_thread_count $threads
 
 # Link the netlist as it stands
-puts "time_block: $top from $netlist, models {$models}"
-read_rtl -top $top $netlist
+puts "time_block: $top from [llength $netlist] files, models {$models}"
+read_rtl -top $top {*}$netlist
 link_design -as_written $top
 read_sdc $sdc
 
