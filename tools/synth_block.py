@@ -128,8 +128,7 @@ def synthesize(args, blocks, name, sources):
     command = ["/usr/bin/time", "-v", "-o", os.path.join(unit_dir, "time.txt"),
                "gatesyn", os.path.join(TOOLS, "synth_unit.tcl"), block["module"], args.file_list,
                args.sdc, unit_dir, str(args.threads), params, boxes]
-    with open(os.path.join(unit_dir, "synth.log"), "w") as output:
-        status = subprocess.call(command, stdout=output, stderr=subprocess.STDOUT)
+    status = run_logged(command, os.path.join(unit_dir, "synth.log"), limit=args.mem_limit * 1e9)
     peak = peak_memory(unit_dir)
     log(f"{name} took {time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB")
     if status != 0:
@@ -268,9 +267,77 @@ def post_order(tree, name, seen):
     return order
 
 
-def run_logged(command, log_path, env=None):
+def tree_rss(root):
+    """Resident memory of a process and all its descendants, in bytes."""
+    parents = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    parents[int(entry)] = int(handle.read().rsplit(")", 1)[1].split()[1])
+            except (OSError, IndexError, ValueError):
+                pass
+    members = {root}
+    grown = True
+    while grown:
+        grown = False
+        for pid, parent in parents.items():
+            if parent in members and pid not in members:
+                members.add(pid)
+                grown = True
+    total = 0
+    for pid in members:
+        try:
+            with open(f"/proc/{pid}/status") as handle:
+                for line in handle:
+                    if line.startswith("VmRSS:"):
+                        total += int(line.split()[1]) * 1024
+        except OSError:
+            pass
+    return total
+
+
+def run_logged(command, log_path, env=None, limit=None):
+    """Run with output to a file. A run that grows past the memory limit is stopped."""
     with open(log_path, "w") as output:
-        return subprocess.call(command, stdout=output, stderr=subprocess.STDOUT, env=env)
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, env=env)
+        while True:
+            try:
+                return process.wait(timeout=10)
+            except subprocess.TimeoutExpired:
+                pass
+            if limit and tree_rss(process.pid) > limit:
+                output.write(f"\nsynth-block: stopped above the memory limit of {limit / 1e9:.1f} GB\n")
+                output.flush()
+                for pid in sorted(descendant_pids(process.pid), reverse=True):
+                    try:
+                        os.kill(pid, 9)
+                    except OSError:
+                        pass
+                process.kill()
+                process.wait()
+                return -9
+
+
+def descendant_pids(root):
+    found = []
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        pid = int(entry)
+        walk_pid = pid
+        for _ in range(32):
+            try:
+                with open(f"/proc/{walk_pid}/stat") as handle:
+                    walk_pid = int(handle.read().rsplit(")", 1)[1].split()[1])
+            except (OSError, IndexError, ValueError):
+                break
+            if walk_pid == root:
+                found.append(pid)
+                break
+            if walk_pid <= 1:
+                break
+    return found
 
 
 def block_model(args, blocks, tree, name, models_dir):
@@ -377,14 +444,19 @@ def time_blocks(args, blocks, tree, top):
         how = f" with the models of {', '.join(use)}" if use else ""
         log(f"{name}: timing the stitched netlist{how}")
         start = time.time()
+        for stale in ("wns.rpt", "worst_path.rpt", "misses.rpt", "power.rpt", "paths_missed.txt"):
+            if os.path.exists(os.path.join(out_dir, stale)):
+                os.remove(os.path.join(out_dir, stale))
         status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
                              "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, netlist, args.sdc,
                              out_dir, str(args.threads), " ".join(libs)],
-                            os.path.join(out_dir, "time.log"))
+                            os.path.join(out_dir, "time.log"), limit=args.mem_limit * 1e9)
         peak = peak_memory(out_dir)
         if status != 0:
-            sys.exit(f"synth-block: timing {name} failed after {time.time() - start:.0f} s, "
-                     f"peak {peak / 1e9:.2f} GB, see {out_dir}/time.log")
+            log(f"timing {name} FAILED after {time.time() - start:.0f} s (exit {status}), "
+                f"see {out_dir}/time.log")
+            results[name] = {"failed": True}
+            continue
         paths = instance_paths(args, tree, name)
         misses = parse_misses(os.path.join(out_dir, "misses.rpt"))
         lines = []
@@ -661,6 +733,7 @@ def main():
     parser.add_argument("--memory-block", default="dfc_wcam_segment", help="block whose share of the area is given")
     parser.add_argument("--steps", default="synth,time", help="synth, time, table, equiv")
     parser.add_argument("--reuse", action="store_true", help="use every netlist at hand without checking its sources")
+    parser.add_argument("--mem-limit", type=float, default=8.0, help="GB for one synthesis or timing run")
     parser.add_argument("--levels", default="", help="time only these macros, by name")
     parser.add_argument("--equiv-only", default="", help="prove only these blocks")
     parser.add_argument("--equiv-skip", default="", help="leave these blocks to another run")
@@ -682,9 +755,10 @@ def main():
         tree = walk(args, blocks, args.top, sources)
         stitch(args, blocks, tree)
         log(f"{len(tree)} blocks under {args.top} synthesized and stitched in {args.out}")
-    if "time" in steps:
-        time_blocks(args, blocks, tree, args.top)
     ok = True
+    if "time" in steps:
+        timed = time_blocks(args, blocks, tree, args.top)
+        ok = not any(result.get("failed") for result in timed.values())
     if "table" in steps:
         ok = summary(args, blocks, tree, args.top) and ok
     if "equiv" in steps:
