@@ -11,11 +11,16 @@ Features not built yet
 * The coverage target is not built. A plain Verilator build of the whole
   top-level harness takes about 22 minutes on this machine, which does not fit
   the CI budget, so line and branch coverage has not been measured.
-* ``make pnr``, the equivalence check of a routed netlist and the gate-level
-  test of the synthesized netlist are not built. The whole of ``dfc_top`` did
-  not finish synthesis on a 23 GB machine (it ran out of memory after 10
-  minutes 46 seconds in mapping), so only units synthesized alone have been
-  timed.
+* The equivalence check of a routed netlist is not built. The whole of
+  ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
+  of memory after 10 minutes 46 seconds in mapping), so ``make synth-block``
+  synthesizes it block by block and stitches the netlists.
+* ``dfc_top`` has not been timed whole. With the extracted models of the 82
+  wildcard segments the netlist reader still grew past 8 GB, and the run was
+  stopped. Its worst slack is known only through its two cores, which share
+  no net but the inputs (``syn/README.rst``, Block results).
+* The receive stages (``dfc_stage_rx0`` to ``rx3``) were not timed alone. They
+  are timed only within ``dfc_core_rx``.
 
 Missed or partly measured targets
 ---------------------------------
@@ -25,6 +30,32 @@ Missed or partly measured targets
   fill runs for about 211,000 cycles (12 minutes in the simulator). The
   receive fill (``+fill=rx``, about 440,000 cycles) reached 95.0% in a hand
   run of the plain Verilator build and is not in the suite.
+* ``dfc_core_rx`` misses 3,125 ps by 6,330 ps in the stitched netlist, with
+  18,395 missed endpoints between units. Every one starts at the update bus of
+  ``dfc_update``, which drives about 100 pins in all four stages through
+  single small cells, because each unit was synthesized against a 4 fF output
+  load. It needs a registered copy of the bus for each stage or a buffer tree
+  in layout, and the first changes the update handshake.
+* ``dfc_core_tx`` misses by 248 ps in the stitched netlist, in
+  ``dfc_update_mover`` from ``head_reg`` to ``node_valid_reg``. Synthesized
+  alone, ``dfc_update_tx`` misses by 23 ps in the report and meets by the
+  estimate (278 ps). The stitched timing keeps logic nets of fan-out 70 to
+  116 on the path unbuffered.
+* Stitched netlists are timed as they stand, with nets of high fan-out
+  between gates unbuffered, so their slack is lower than after layout repair.
+  Synthesis buffers only nets that reach 8 or more register or macro pins.
+* Equivalence has been proved for 19 of the 39 blocks of ``make equiv``.
+  The others had no answer yet when the results were written, because the
+  proofs ran two at a time on a loaded machine (``syn/README.rst``,
+  Equivalence and gate-level simulation).
+* The block results of ``syn/README.rst`` were measured on the units of
+  ``3a53f7c``, before the true-length changes of ``dfc_ingress`` and
+  ``dfc_cntmtr`` and the mover change of ``dfc_update`` were landed.
+* On the netlist of ``dfc_cntmtr`` the bank response and bucket limit checks
+  of its checker are tied off, because they probe RTL registers that the
+  netlist does not keep.
+* Hold is not timed on the stitched netlists, and the power figures of
+  ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
 
 Weaknesses
 ----------
