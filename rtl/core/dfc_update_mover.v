@@ -117,13 +117,14 @@ module dfc_update_mover (
   wire               parent_is_root = (parent < ROOTS[NODE_W-1:0]);
 
   // Candidate of the way being listed, compared with every listed bucket
-  wire               candidate_table = ~head_table;
-  wire [  BKT_W-1:0] candidate_bucket = read_alt_reg[list_way_reg];
+  reg                candidate_table_reg;
+  reg  [  BKT_W-1:0] candidate_bucket_reg;
+  reg  [DEPTH_W-1:0] candidate_depth_reg;
   reg  [  NODES-1:0] candidate_equal;
   always @* begin
     for (i = 0; i < NODES; i = i + 1) begin
-      candidate_equal[i] = node_valid_reg[i] && (node_table_reg[i] == candidate_table) &&
-          (node_bucket_reg[i] == candidate_bucket);
+      candidate_equal[i] = node_valid_reg[i] && (node_table_reg[i] == candidate_table_reg) &&
+          (node_bucket_reg[i] == candidate_bucket_reg);
     end
   end
 
@@ -234,11 +235,23 @@ module dfc_update_mover (
       node_bucket_reg[1] <= bucket1;
       node_depth_reg[1]  <= {DEPTH_W{1'b0}};
     end else if ((state_reg == S_LIST) && candidate_new) begin
-      node_table_reg[append_index]  <= candidate_table;
-      node_bucket_reg[append_index] <= candidate_bucket;
+      node_table_reg[append_index]  <= candidate_table_reg;
+      node_bucket_reg[append_index] <= candidate_bucket_reg;
       node_parent_reg[append_index] <= head_reg;
       node_way_reg[append_index]    <= list_way_reg;
-      node_depth_reg[append_index]  <= head_depth + 1'b1;
+      node_depth_reg[append_index]  <= candidate_depth_reg;
+    end
+  end
+
+  // Load each candidate one step ahead, to keep the head node's select off the path into the
+  // list. The head node does not change between its check and the end of its listing.
+  always @(posedge clk) begin
+    if (state_reg == S_CHECK) begin
+      candidate_table_reg  <= ~head_table;
+      candidate_bucket_reg <= read_alt_reg[0];
+      candidate_depth_reg  <= head_depth + 1'b1;
+    end else if (state_reg == S_LIST) begin
+      candidate_bucket_reg <= read_alt_reg[list_way_reg+2'd1];
     end
   end
 
