@@ -101,6 +101,41 @@ Weaknesses
   MTR_WRITE reconfigured the meter in between, the charge uses the color
   given under the old configuration on the new buckets, and a meter disabled
   in between takes no charge.
+* When several results are allowed for a header, the top-level bench applies
+  the counter and meter updates of the first one that matches the block's
+  result. A header in flight during a ``PORTn_CFG`` write may take either
+  setting, and where both give the same result but name other counters or
+  meters, the bench cannot tell which ones the block updated. ``random_policy``
+  seed 1 showed this as three extra packets on one counter, so it now drains
+  the taps before it writes a port setting.
+* ``random_policy`` keeps random frames within the 128-byte window, because it
+  was written while the correction at ``tlast`` was not built. The only longer
+  frames are those whose IPv6 extension headers pass the window, and they carry
+  their true length, so random frames longer than the window are not yet drawn.
+* The meters have no read command, so ``random_policy`` checks them only
+  through the color of each result that names them.
+* ``random_policy`` stores its high-fill exact flows in 8 buckets of each table
+  in stage 0, because a failed mover search reads every bucket of that closed
+  region and slows the run. Its mover paths are short, and the full table is
+  filled only with ``+fill=full``, which is not in the suite.
+* The driver model never reuses the rows of a deleted wildcard rule, so the
+  deletes of ``random_policy`` do not make room for later inserts.
+* ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
+  bins count the sum and not one stage's stash.
+
+Functional coverage not reached
+-------------------------------
+
+These bins were reached by no top-level test of the suite (``make fcov``):
+
+* ``mover.moves.5`` to ``mover.moves.8``: no insert takes a path of five or
+  more displacements. The breadth-first search finds the shortest path, and
+  even the 95% fill of ``exact_fill`` gives paths of at most four moves, so
+  long paths need keys chosen for them, which no test does yet.
+* ``stash.used.above_16``: no test holds stash entries in more than one stage
+  at once.
+* ``proto.v6.vxlan.v6.tcp``: the random mix draws TCP inside IPv6 VXLAN over
+  IPv6 too rarely for the suite's seeds, and no directed frame has it.
 
 Failing tests
 -------------

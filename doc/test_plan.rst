@@ -108,7 +108,89 @@ length_line_rate  Long frames of random length and length kind back to back at
 length_reset      Each instance reset while two updates are held, with tlast
                   in and after the reset, a long frame in the first cycle after
                   it, counters read 0, and long frames again.
+random_policy     A random policy and random commands under line-rate traffic on
+                  both ports of both instances, described below.
 ================  ===============================================================
+
+Random policy
+-------------
+
+``random_policy`` draws a new policy from its seed. Every stage gets random
+groups with random wildcard templates and exact templates, random defaults and
+random prefixes in the class-code tables. Each later stage is reached through
+jumps in the defaults and in the rules. Wildcard rules are derived from sample
+frames that reach their group in the model, with value and mask, prefix and
+range predicates (ranges are expanded by the driver's cover). They fill a share
+of each stage that the seed picks, written in 64-rule bursts and single
+inserts. The last searched segment of every stage holds a
+group whose rules are replaced by writing the spare segment and swapping it in.
+Exact flows are drawn from the sample frames in every exact group, and random
+five-tuple flows whose two buckets fall in the first 8 buckets of each table
+fill that region to the stash and past it, so the mover, the stash and
+refusals are reached without filling the whole table.
+Actions carry random fates, queues, RSS contexts, marks, edits, jumps over every
+later stage, counters and meters.
+
+Under traffic the test then sends a random command stream: bursts, single
+inserts and deletes of rules, segment replacements, flow inserts, deletes and
+retries of refused keys, default changes, commits with times in the past, a few
+microseconds ahead and at the time of a cycle in which frames start, RSS table
+writes, counter reads with and without clear, and port settings, which are
+written with the taps drained (see :doc:`known_issues`). Half of
+the frames are drawn from the rules and flows (the sample frame, a range edge or
+a near miss of one predicate), and the rest are random frames with tunnels,
+VLAN tags, IPv4 options, IPv6 extension headers, frames whose extension headers
+push L4 past the window, frame errors and gaps between the first two beats.
+Every result and completion is checked against the reference model. At the end
+every counter of the pools is read, some with clear, and read again, and the
+statistics and ``STASH_USED`` are compared. The meters have no read command, so
+each meter is checked through the color of every result that names it.
+
+Random frames stay within the 128-byte window. The only longer frames are those
+whose extension headers pass the window, and they carry their true IPv6 payload
+length, so the byte counts do not depend on the correction at ``tlast``. The
+length tests cover longer frames.
+
+The suite runs two seeds. You run more with ``make regress SEEDS=50`` (and
+``FIRST_SEED``), outside CI. A suite seed fills one receive stage and the
+transmit stage to every rule row and the other receive stages to between 20%
+and 40%, and runs about 50,000 cycles. The plusarg ``+fill=full`` fills every
+stage's rule rows and 95% of the exact places of stage 0 in both instances,
+which takes far longer than a suite run.
+
+Functional coverage
+-------------------
+
+The top-level bench counts coverage bins and each test prints them as ``FCOV``
+lines. You sum them over the suite's top-level tests with ``make fcov``, which
+runs the tests of ``dv/top/tests.list`` and writes the table to
+``fcov/table.txt`` in the top-level build folder, with the tests that reach each
+bin. Bins are observed at the ports, in the checked results, the completions
+and the registers, with the reference model's lookup path of each checked
+result.
+
+=================  ==============================================================
+Bins               Counted when
+=================  ==============================================================
+corner.*           A header's timestamp equals a commit's time; a flow is looked
+                   up in every slot of its port while the mover displaces it
+                   (``exact_fill``); 64 results in a row on one counter set and
+                   one meter; IPv6 extension headers push L4 past the window; an
+                   insert refused with STASH_FULL succeeds after a delete.
+proto.*            A header parses without error, by outer L3, tunnel, inner L3
+                   and innermost L4 (non-IP frames in ``proto.l2``).
+tunnel.*           Inner Ethernet or inner IP for each tunnel.
+parse.*            VLAN count, IPv4 options, IPv6 extension headers, fragments,
+                   parse and frame errors and estimated lengths.
+fate.*             Each result fate, frame-error drops and red-meter drops.
+jump.*, lookup.*   Stages looked up per header, a jump over a stage, and the hit
+                   kind (exact, wildcard, default) in each stage.
+mover.*            A successful insert by its displacements (0 to 8, from the
+                   reference model's path, placed as the completion says), a
+                   stash placement and a refusal.
+stash.used.*       Each value of ``STASH_USED`` read from 0 to 16.
+queue.*            A header queue with four waiting, and a refused header.
+=================  ==============================================================
 
 Formal proofs
 -------------

@@ -13,7 +13,7 @@ TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp driver.cpp crc.cpp \
 	range_cover.cpp mover.cpp)
 TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_length.cpp \
-	tests_mover.cpp)
+	tests_mover.cpp tests_random.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath $(TOP_BUILD)) -I$(abspath dv/model) \
 	-I$(abspath dv/top) -I$(abspath sw)
@@ -25,7 +25,7 @@ TOP_DEFS_PERL := if (/^`define\s+DFC_(\w+)\s+(\d+\x27([dhb]))?([0-9A-Fa-f]+)\s*$
 TOP_TEST ?= smoke
 TOP_SEED ?= 1
 
-.PHONY: range-cover mover-model top-run top-figures top-harness-verilator
+.PHONY: range-cover mover-model top-run top-figures top-harness-verilator regress fcov
 
 # The model reads the shared definitions through a generated C header
 $(TOP_DEFS_H): rtl/include/dfc_defs.vh dv/top/top.mk
@@ -72,3 +72,16 @@ top-figures: $(TOP_HARNESS)
 # The same harness built by plain Verilator, for line and branch coverage
 top-harness-verilator:
 	$(MAKE) --no-print-directory top-harness SIM_CXX=$(VERILATOR) BUILD=$(BUILD)/verilator
+
+# Many seeds of the random policy test, outside CI, for example make regress SEEDS=50
+SEEDS ?= 20
+FIRST_SEED ?= 1
+
+regress: $(TOP_HARNESS)
+	$(PYTHON) dv/scripts/top_runs.py --harness $(TOP_HARNESS) --build $(TOP_BUILD)/regress \
+	  --jobs $(JOBS) --test random_policy --seeds $(SEEDS) --first-seed $(FIRST_SEED)
+
+# Functional coverage summed over the top-level tests of the suite
+fcov: $(TOP_HARNESS)
+	$(PYTHON) dv/scripts/top_runs.py --harness $(TOP_HARNESS) --build $(TOP_BUILD)/fcov \
+	  --jobs $(JOBS) --table $(TOP_BUILD)/fcov/table.txt
