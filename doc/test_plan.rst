@@ -237,6 +237,22 @@ them. The harness follows the latest commit from ``commit_valid`` to
 ``commit_switch`` and keeps its state for the cycle in which each header is
 issued.
 
+The counter bank is proved with four counters. Its ``model`` task runs a
+sequential model that applies each count, read and clear as it is taken, and
+checks every response against it by bounded model checking to a depth of 10
+cycles from reset, which covers every forwarding distance. Counters stay
+small within that depth, so the ``count_step`` task proves by induction
+(k = 1) that stage 3 adds one packet and the length for every counter value.
+
+The meter is proved with four meters by bounded model checking to a depth of
+16 cycles, enough for one operation to reach the state RAM before the next
+reads it. Its refill multipliers and bucket arithmetic are replaced by free
+values, so the proof covers the forwarding of times and tokens for every
+result of that arithmetic. The harness keeps, for each meter, the time and
+tokens that its last operation left, and checks that every charge and every
+length fix starts from them. Packets, length fixes and configuration writes
+come in separate cycles, as the slots give them.
+
 Order, loss and duplication are proved by following one accepted entry,
 chosen freely by the solver. The harness counts the entries ahead of it and
 checks that it leaves after exactly those entries, with its own contents.
@@ -308,6 +324,22 @@ dfc_ingress_epoch      A header issued outside a commit gets the   ``epoch_activ
                        active epoch (``ie_epoch_when_idle``)
 dfc_ingress_epoch      ``commit_switch`` comes only for an armed   ``switch_when_armed``
                        commit (``ie_switch_when_armed``)
+dfc_counter_bank       A read answers in the fourth cycle, and     ``response_when_read``
+                       only then (``cb_response_when_read``)
+dfc_counter_bank       A read gives the packets and bytes of       ``read_gives_model_value``
+                       every count and clear before it
+                       (``cb_read_value``)
+dfc_counter_bank       A count adds one packet and its length to   ``count_step``
+(``count_step``)       any value (``cb_count_step``)
+dfc_meter              A charge or length fix starts from the      ``time_forwarded``
+                       time that the meter's last operation left
+                       (``mt_time_forwarded``)
+dfc_meter              A charge or length fix starts from the      ``tokens_forwarded``
+                       tokens that the meter's last operation
+                       left (``mt_tokens_forwarded``)
+dfc_meter              A meter is charged only after its           ``charge_after_config``
+                       configuration since reset
+                       (``mt_charge_after_config``)
 =====================  ==========================================  =========================
 
 The pushes that the completion FIFO proof assumes to respect ``full`` are

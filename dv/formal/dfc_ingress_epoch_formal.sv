@@ -31,6 +31,9 @@ module dfc_ingress_epoch_formal (
   logic [            1:0] ev_accepted;
   logic [            1:0] ev_overflow;
   logic [            1:0] ev_frame_err;
+  logic [            1:0] end_valid;
+  logic [ `DFC_LEN_W-1:0] end_len0;
+  logic [ `DFC_LEN_W-1:0] end_len1;
 
   logic                   first_reg = 1'b1;
   logic [`DFC_TIME_W-1:0] time_last_reg;
@@ -70,7 +73,10 @@ module dfc_ingress_epoch_formal (
       .ev_started    (ev_started),
       .ev_accepted   (ev_accepted),
       .ev_overflow   (ev_overflow),
-      .ev_frame_err  (ev_frame_err)
+      .ev_frame_err  (ev_frame_err),
+      .end_valid     (end_valid),
+      .end_len0      (end_len0),
+      .end_len1      (end_len1)
   );
 
   // Start from power-on reset

@@ -13,4 +13,6 @@ dv/models/fakeram7_256x32.v
 dv/models/fakeregfile_128x64.v
 dv/checkers/dfc_ram_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv
+dv/checkers/dfc_counter_bank_checker.sv
+dv/checkers/dfc_meter_checker.sv
 dv/unit/cntmtr/tb_cntmtr.sv

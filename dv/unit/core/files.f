@@ -12,6 +12,8 @@ dv/checkers/dfc_resolve_checker.sv
 dv/checkers/dfc_keybuild_checker.sv
 dv/checkers/dfc_rss_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv
+dv/checkers/dfc_counter_bank_checker.sv
+dv/checkers/dfc_meter_checker.sv
 dv/checkers/dfc_update_checker.sv
 dv/checkers/dfc_update_mover_checker.sv
 dv/checkers/dfc_ingress_checker.sv

@@ -1,0 +1,122 @@
+// Counter bank checker
+
+`include "dfc_defs.vh"
+
+module dfc_counter_bank_checker #(
+    parameter int COUNTERS = 4096
+) (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        in_count,
+    input logic                        in_read,
+    input logic                        in_clear,
+    input logic [$clog2(COUNTERS)-1:0] in_index,
+    input logic [      `DFC_LEN_W-1:0] in_len,
+    input logic                        rsp_valid,
+    input logic [                63:0] rsp_packets,
+    input logic [                63:0] rsp_bytes,
+    input logic                        step_op,
+    input logic                        step_read,
+    input logic                        step_clear,
+    input logic [      `DFC_LEN_W-1:0] step_len,
+    input logic [                63:0] step_old_packets,
+    input logic [                63:0] step_old_bytes,
+    input logic [               127:0] step_new
+);
+
+  localparam int LAT = 4;
+
+  int failures = 0;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (rst);
+
+  // Sequential model of every counter, updated as each operation is taken
+  logic [ 63:0] packets_model [COUNTERS];
+  logic [ 63:0] bytes_model   [COUNTERS];
+  logic [LAT:1] expect_valid;
+  logic [ 63:0] expect_packets[   1:LAT];
+  logic [ 63:0] expect_bytes  [   1:LAT];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int index = 0; index < COUNTERS; index++) begin
+        packets_model[index] <= '0;
+        bytes_model[index]   <= '0;
+      end
+      expect_valid <= '0;
+    end else begin
+      if (in_read && in_clear) begin
+        packets_model[in_index] <= '0;
+        bytes_model[in_index]   <= '0;
+      end else if (in_count && !in_read) begin
+        packets_model[in_index] <= packets_model[in_index] + 64'd1;
+        bytes_model[in_index]   <= bytes_model[in_index] + 64'(in_len);
+      end
+      expect_valid <= {expect_valid[LAT-1:1], in_read};
+    end
+    expect_packets[1] <= packets_model[in_index];
+    expect_bytes[1]   <= bytes_model[in_index];
+    for (int stage = 2; stage <= LAT; stage++) begin
+      expect_packets[stage] <= expect_packets[stage-1];
+      expect_bytes[stage]   <= expect_bytes[stage-1];
+    end
+  end
+
+  count_read_exclusive :
+  assert property (!(in_count && in_read))
+  else begin
+    failures++;
+    $error("%m: count and read in the same cycle");
+  end
+
+  response_when_read :
+  assert property (rsp_valid == expect_valid[LAT])
+  else begin
+    failures++;
+    $error("%m: response valid %0b, expected %0b", rsp_valid, expect_valid[LAT]);
+  end
+
+  read_gives_model_value :
+  assert property (rsp_valid |-> rsp_packets == expect_packets[LAT] &&
+      rsp_bytes == expect_bytes[LAT])
+  else begin
+    failures++;
+    $error("%m: read gives %0d packets %0d bytes, the model %0d and %0d", rsp_packets, rsp_bytes,
+           expect_packets[LAT], expect_bytes[LAT]);
+  end
+
+  count_step :
+  assert property (step_op && !step_read && !step_clear |->
+      step_new == {step_old_bytes + 64'(step_len), step_old_packets + 64'd1})
+  else begin
+    failures++;
+    $error("%m: count of %0d bytes onto %0d/%0d gives %h", step_len, step_old_packets,
+           step_old_bytes, step_new);
+  end
+
+endmodule
+
+bind dfc_counter_bank dfc_counter_bank_checker #(
+    .COUNTERS(COUNTERS)
+) u_counter_bank_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .in_count        (in_count),
+    .in_read         (in_read),
+    .in_clear        (in_clear),
+    .in_index        (in_index),
+    .in_len          (in_len),
+    .rsp_valid       (rsp_valid),
+    .rsp_packets     (rsp_packets),
+    .rsp_bytes       (rsp_bytes),
+    .step_op         (op_3_reg),
+    .step_read       (read_3_reg),
+    .step_clear      (clear_3_reg),
+    .step_len        (len_3_reg),
+    .step_old_packets(old_packets_3),
+    .step_old_bytes  (old_bytes_3),
+    .step_new        (new_3)
+);

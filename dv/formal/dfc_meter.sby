@@ -1,0 +1,24 @@
+# Meter forwarding proof against a sequential model, bounded, with four meters and free refill and bucket arithmetic
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . -G METERS=4 --blackboxed-module dfc_meter_refill --blackboxed-module dfc_meter_bucket --top dfc_meter_formal dfc_ram_sp.v dfc_ram_1r1w.v dfc_prefix_add.v dfc_meter_refill.v dfc_meter_bucket.v dfc_meter.v dfc_meter_formal.sv
+hierarchy -top dfc_meter_formal
+cutpoint -blackbox
+prep -flatten -top dfc_meter_formal
+
+[files]
+rtl/include/dfc_defs.vh
+rtl/ram/dfc_ram_sp.v
+rtl/ram/dfc_ram_1r1w.v
+rtl/core/dfc_prefix_add.v
+rtl/core/dfc_meter_refill.v
+rtl/core/dfc_meter_bucket.v
+rtl/core/dfc_meter.v
+dv/formal/dfc_meter_formal.sv

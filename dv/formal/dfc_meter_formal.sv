@@ -1,0 +1,127 @@
+// Meter forwarding proof harness
+
+`include "dfc_defs.vh"
+
+module dfc_meter_formal #(
+    parameter int METERS = 4
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic [   `DFC_TIME_W-1:0] time_ns,
+    input logic                      in_valid,
+    input logic [$clog2(METERS)-1:0] in_meter,
+    input logic [   `DFC_TIME_W-1:0] in_ts,
+    input logic [    `DFC_LEN_W-1:0] in_len,
+    input logic [               1:0] in_pre_color,
+    input logic                      cfg_valid,
+    input logic [$clog2(METERS)-1:0] cfg_meter,
+    input logic [              31:0] cfg_cir,
+    input logic [              31:0] cfg_pir,
+    input logic [              31:0] cfg_cbs,
+    input logic [              31:0] cfg_pbs,
+    input logic                      cfg_aware,
+    input logic                      cfg_drop_red,
+    input logic                      cfg_enable
+);
+
+  localparam int TOK_W = `DFC_MTR_TOKEN_W;
+  localparam int TIME_W = `DFC_TIME_W;
+  localparam int TIME_STAGE = 2;
+  localparam int TOKEN_STAGE = 6;
+
+  logic [               1:0] out_color;
+  logic                      out_drop;
+
+  logic                      first_reg = 1'b1;
+  logic [        METERS-1:0] time_known_reg;
+  logic [        METERS-1:0] tokens_known_reg;
+  logic [        TIME_W-1:0] last_model       [METERS];
+  logic [         TOK_W-1:0] tc_model         [METERS];
+  logic [         TOK_W-1:0] tp_model         [METERS];
+  logic [        TIME_W-1:0] last_new;
+  logic                      time_charge;
+  logic                      token_charge;
+  logic [$clog2(METERS)-1:0] time_meter;
+  logic [         TOK_W-1:0] tc_old;
+  logic [         TOK_W-1:0] tp_old;
+  logic [$clog2(METERS)-1:0] token_meter;
+
+  dfc_meter #(
+      .METERS(METERS)
+  ) u_meter (
+      .clk         (clk),
+      .rst         (rst),
+      .time_ns     (time_ns),
+      .in_valid    (in_valid),
+      .in_meter    (in_meter),
+      .in_ts       (in_ts),
+      .in_len      (in_len),
+      .in_pre_color(in_pre_color),
+      .fix_valid   (fix_valid),
+      .fix_meter   (fix_meter),
+      .fix_color   (fix_color),
+      .fix_delta   (fix_delta),
+      .cfg_valid   (cfg_valid),
+      .cfg_meter   (cfg_meter),
+      .cfg_cir     (cfg_cir),
+      .cfg_pir     (cfg_pir),
+      .cfg_cbs     (cfg_cbs),
+      .cfg_pbs     (cfg_pbs),
+      .cfg_aware   (cfg_aware),
+      .cfg_drop_red(cfg_drop_red),
+      .cfg_enable  (cfg_enable),
+      .out_color   (out_color),
+      .out_drop    (out_drop)
+  );
+
+  // Start from reset, with packets and configuration writes in separate slots
+  always @(posedge clk) first_reg <= 1'b0;
+
+  always @(*) begin
+    if (first_reg) assume (rst);
+    assume (32'(in_valid) + 32'(fix_valid) + 32'(cfg_valid) <= 1);
+  end
+
+  // Operations that read the meter state (charges, and length fixes where the
+  // unit has them), at the time step and at the token step. The bucket picks
+  // between the token loop and the forwarded base as below.
+  assign time_meter = u_meter.meter_reg[TIME_STAGE];
+  assign token_meter = u_meter.meter_reg[TOKEN_STAGE];
+  assign time_charge = u_meter.active[TIME_STAGE] && !u_meter.init_reg[TIME_STAGE];
+  assign token_charge = u_meter.active[TOKEN_STAGE] && !u_meter.init_reg[TOKEN_STAGE];
+  assign tc_old = u_meter.prev_token_match_6_reg ? u_meter.tc_loop_reg : u_meter.base_tc_6_reg;
+  assign tp_old = u_meter.prev_token_match_6_reg ? u_meter.tp_loop_reg : u_meter.base_tp_6_reg;
+  assign last_new = u_meter.keep_last_2 ? u_meter.last_old_2 : u_meter.ts_reg[TIME_STAGE];
+
+  // Sequential model: each meter keeps the time and tokens its last operation left
+  always @(posedge clk) begin
+    if (rst) begin
+      time_known_reg   <= '0;
+      tokens_known_reg <= '0;
+    end else begin
+      if (u_meter.active[TIME_STAGE]) begin
+        time_known_reg[time_meter] <= 1'b1;
+        last_model[time_meter]     <= last_new;
+      end
+      if (u_meter.active[TOKEN_STAGE]) begin
+        tokens_known_reg[token_meter] <= 1'b1;
+        tc_model[token_meter]         <= u_meter.tc_new_6;
+        tp_model[token_meter]         <= u_meter.tp_new_6;
+      end
+    end
+  end
+
+  // Forwarding properties
+  always @(posedge clk) begin
+    if (!rst && !first_reg) begin
+      mt_time_forwarded :
+      assert (!time_charge || !time_known_reg[time_meter] ||
+              (u_meter.last_old_2 == last_model[time_meter]));
+      mt_tokens_forwarded :
+      assert (!token_charge || !tokens_known_reg[token_meter] ||
+              ((tc_old == tc_model[token_meter]) && (tp_old == tp_model[token_meter])));
+      mt_charge_after_config : assert (!token_charge || tokens_known_reg[token_meter]);
+    end
+  end
+
+endmodule
