@@ -122,6 +122,27 @@ Weaknesses
   deletes of ``random_policy`` do not make room for later inserts.
 * ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
   bins count the sum and not one stage's stash.
+* The ``dfc_exact`` proof takes about 70 s of processor time, most of its
+  100 s limit. It ran out of time once in ``make formal`` at a load average
+  above 40.
+* The exact table proof replaces its RAM reads and both hashes with free
+  values, and the wildcard proof its stride tiles, so neither checks what the
+  RAMs store or where a key hashes. The unit tests cover those.
+* The meter proof replaces the refill multipliers and the bucket arithmetic
+  with free values. It checks only that every charge starts from the time and
+  tokens that the meter's last operation left. The arithmetic is checked by
+  the unit test against RFC 2698 only.
+* The commit epoch, counter bank and meter proofs are bounded (depth 10, 10
+  and 16 from reset), so a fault that needs a longer sequence goes unseen.
+* A meter proof that finds a fault ends as an error rather than a failure,
+  because its counterexample from the bounded engine cannot be turned into a
+  trace. ``make formal`` fails either way.
+* Mutants M036 (``dfc_keybuild.v``, the nibble loop runs one step more and
+  writes key bits that the group ID then overwrites) and M059 (``dfc_rss.v``,
+  the selected markers reset to ones while the lookup markers they are ANDed
+  with reset to zeros) survive and are equivalent by reasoning, but are not
+  proved so. eqy did not finish either module (over 8,000 partitions for
+  ``dfc_rss``), so ``make mutants`` fails on both.
 
 Functional coverage not reached
 -------------------------------
