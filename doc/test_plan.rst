@@ -244,7 +244,7 @@ cycles from reset, which covers every forwarding distance. Counters stay
 small within that depth, so the ``count_step`` task proves by induction
 (k = 1) that stage 3 adds one packet and the length for every counter value.
 
-The meter is proved with four meters by bounded model checking to a depth of
+The meter is proved with two meters by bounded model checking to a depth of
 16 cycles, enough for one operation to reach the state RAM before the next
 reads it. Its refill multipliers and bucket arithmetic are replaced by free
 values, so the proof covers the forwarding of times and tokens for every

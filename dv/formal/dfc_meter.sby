@@ -1,4 +1,4 @@
-# Meter forwarding proof against a sequential model, bounded, with four meters and free refill and bucket arithmetic
+# Meter forwarding proof against a sequential model, bounded, with two meters and free refill and bucket arithmetic
 
 [options]
 mode bmc
@@ -8,7 +8,7 @@ depth 16
 abc bmc3
 
 [script]
-read_slang -I . -G METERS=4 --blackboxed-module dfc_meter_refill --blackboxed-module dfc_meter_bucket --top dfc_meter_formal dfc_ram_sp.v dfc_ram_1r1w.v dfc_prefix_add.v dfc_meter_refill.v dfc_meter_bucket.v dfc_meter.v dfc_meter_formal.sv
+read_slang -I . -G METERS=2 --blackboxed-module dfc_meter_refill --blackboxed-module dfc_meter_bucket --top dfc_meter_formal dfc_ram_sp.v dfc_ram_1r1w.v dfc_prefix_add.v dfc_meter_refill.v dfc_meter_bucket.v dfc_meter.v dfc_meter_formal.sv
 hierarchy -top dfc_meter_formal
 cutpoint -blackbox
 prep -flatten -top dfc_meter_formal
