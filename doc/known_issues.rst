@@ -88,8 +88,9 @@ Weaknesses
   average above 40 and passed in 87 s when run alone at the same load.
 * The frame end report queues are sized from the slot arithmetic (20 reports
   per receive port, 11 per transmit port) and the counter checker asserts
-  that bound, but no test yet drives a port with back-to-back three-beat
-  frames behind a full header queue, which is the case that fills them.
+  that bound. ``length_overdrive`` drives every port with back-to-back
+  three-beat frames behind a full header queue, which is the case that fills
+  them, but how deep the queues then get is not measured.
 * The end report rules of the ingress (the true length and which frames owe a
   report) are checked by the ingress checker in simulation only. The ingress
   proof connects the new outputs but states no property about them.

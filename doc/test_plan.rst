@@ -108,6 +108,9 @@ length_line_rate  Long frames of random length and length kind back to back at
 length_reset      Each instance reset while two updates are held, with tlast
                   in and after the reset, a long frame in the first cycle after
                   it, counters read 0, and long frames again.
+length_overdrive  Runs of one-beat frames that fill the header queues, each
+                  followed by three-beat frames back to back on every port, so
+                  headers that owe an end report wait behind a full queue.
 random_policy     A random policy and random commands under line-rate traffic on
                   both ports of both instances, described below.
 ================  ===============================================================

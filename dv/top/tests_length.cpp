@@ -681,6 +681,56 @@ void test_length_reset(Bench& bench) {
   print_length_figures(bench);
 }
 
+// Three-beat frames back to back behind a full header queue
+
+void test_length_overdrive(Bench& bench) {
+  bench.power_up();
+  std::vector<CounterId> used[2];
+  for (int w = 0; w < 2; ++w) used[w] = load_streams(bench, *bench.inst[w], 1, line_rate_meter());
+  for (int w = 0; w < 2; ++w) wait_ring(bench, *bench.inst[w]);
+  bench.run(200);
+
+  // Runs of one-beat frames fill the queue, and the three-beat frames behind them each owe an
+  // end report
+  std::printf("one-beat runs, then three-beat frames back to back, unpaced on every port\n");
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    in.check_start_latency = false;
+    for (int p = 0; p < 2; ++p) {
+      in.mac[p].paced = false;
+      for (int run = 0; run < 12; ++run) {
+        for (int i = 0; i < 12; ++i)
+          in.send(bench.make_frame(length_frame(0, 64, kTrueIp)), p);
+        for (int i = 0; i < 30; ++i) {
+          const LengthKind kind = static_cast<LengthKind>(bench.rng() % kKinds);
+          in.send(bench.make_frame(length_frame(0, 129 + static_cast<int>(bench.rng() % 64), kind)),
+                  p);
+        }
+      }
+    }
+  }
+  bench.wait_until([&] { return macs_idle(bench); }, 100000, "the overdriven ports");
+  bench.drain();
+
+  // Read the counters, which the model checks against the headers it saw accepted
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    std::printf("  %s: %u and %u headers refused\n", in.name, in.ingress.overflow[0],
+                in.ingress.overflow[1]);
+    require(bench, in, in.ingress.overflow[0] > 0 && in.ingress.overflow[1] > 0,
+            "a full header queue on both ports");
+    for (int p = 0; p < 2; ++p) in.mac[p].paced = true;
+    in.check_start_latency = true;
+  }
+  for (int w = 0; w < 2; ++w)
+    for (const CounterId& c : used[w]) read_counter(bench, *bench.inst[w], c, false);
+  bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
+  bench.drain();
+  check_reads_settled(bench);
+  for (int w = 0; w < 2; ++w) bench.check_stats(w);
+  print_length_figures(bench);
+}
+
 }  // namespace
 
 bool run_length_test(Bench& bench, const std::string& name) {
@@ -692,6 +742,8 @@ bool run_length_test(Bench& bench, const std::string& name) {
     test_length_line_rate(bench);
   else if (name == "length_reset")
     test_length_reset(bench);
+  else if (name == "length_overdrive")
+    test_length_overdrive(bench);
   else
     return false;
   return true;
