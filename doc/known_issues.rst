@@ -71,6 +71,10 @@ Weaknesses
 * Meters cannot be read by a command, so the length tests read each meter
   back only through the colors of 128-byte frames sent at the end. A token
   difference smaller than one such frame can go unseen.
+* The bench's MAC model keeps every byte of every beat but the last, so no
+  test drives a frame with a partly kept beat before its ``tlast``. The true
+  length is therefore checked only for frames whose bytes are contiguous
+  across beats.
 * The reference model tries every order of the held meter charges taken
   before one header only when they number five or fewer. Beyond that it takes
   them in the order of their earliest placement. The tests do not reach six,
