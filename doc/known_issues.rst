@@ -19,7 +19,7 @@ Features not built yet
   wildcard segments the netlist reader still grew past 8 GB, and the run was
   stopped. Its worst slack is known only through its two cores, which share
   no net but the inputs (``syn/README.rst``, Block results).
-* The receive stages (``dfc_stage_rx0`` to ``rx3``) were not timed alone. They
+* Of the receive stages only ``dfc_stage_rx0`` was timed alone. The others
   are timed only within ``dfc_core_rx``.
 
 Missed or partly measured targets
@@ -36,21 +36,27 @@ Missed or partly measured targets
   single small cells, because each unit was synthesized against a 4 fF output
   load. It needs a registered copy of the bus for each stage or a buffer tree
   in layout, and the first changes the update handshake.
-* ``dfc_core_tx`` misses by 248 ps in the stitched netlist, in
-  ``dfc_update_mover`` from ``head_reg`` to ``node_valid_reg``. Synthesized
-  alone, ``dfc_update_tx`` misses by 23 ps in the report and meets by the
-  estimate (278 ps). The stitched timing keeps logic nets of fan-out 70 to
-  116 on the path unbuffered.
+* ``dfc_stage_rx0`` timed alone misses by 303 ps, because ``upd_mask`` reaches
+  463 tile pins in its 18 wildcard segments without a buffer. A registered
+  copy of the row write for each group of segments would move the cycle in
+  which a row lands, so it was not made.
+* ``dfc_core_tx`` missed by 248 ps in the stitched netlist, in
+  ``dfc_update_mover`` from ``head_reg`` to ``node_valid_reg``. The mover was
+  changed at ``62b683c`` and ``dfc_update_tx`` alone now meets with 1,071 ps,
+  but the stitched transmit core has not been timed again.
 * Stitched netlists are timed as they stand, with nets of high fan-out
   between gates unbuffered, so their slack is lower than after layout repair.
   Synthesis buffers only nets that reach 8 or more register or macro pins.
-* Equivalence has been proved for 19 of the 39 blocks of ``make equiv``.
-  The others had no answer yet when the results were written, because the
-  proofs ran two at a time on a loaded machine (``syn/README.rst``,
-  Equivalence and gate-level simulation).
+* Equivalence has been proved for 31 of the 39 blocks of ``make equiv``.
+  ``dfc_keybuild_s0`` had no answer within its 1,800 s (exit 2, 25,585
+  compare points open), which counts as a failure. ``dfc_keybuild_s1`` to
+  ``s3``, ``dfc_exact_rx1`` to ``rx3`` and ``dfc_update_tx`` had no answer yet
+  when the results were written, because the proofs ran two at a time on a
+  loaded machine (``syn/README.rst``, Equivalence and gate-level simulation).
 * The block results of ``syn/README.rst`` were measured on the units of
   ``3a53f7c``, before the true-length changes of ``dfc_ingress`` and
-  ``dfc_cntmtr`` and the mover change of ``dfc_update`` were landed.
+  ``dfc_cntmtr`` and the mover change of ``dfc_update`` were landed. The
+  gate-level runs of ``make gate-sim`` used the same netlists and tests.
 * On the netlist of ``dfc_cntmtr`` the bank response and bucket limit checks
   of its checker are tied off, because they probe RTL registers that the
   netlist does not keep.
