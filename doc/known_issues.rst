@@ -21,6 +21,14 @@ Features not built yet
   no net but the inputs (``syn/README.rst``, Block results).
 * Of the receive stages only ``dfc_stage_rx0`` was timed alone. The others
   are timed only within ``dfc_core_rx``.
+* ``make pnr`` lays out the wildcard segment and the receive and transmit
+  stages only. ``dfc_core`` and ``dfc_top`` have no layout level, so the
+  block as a whole has not been laid out (see ``pnr/README.rst``).
+* The four receive stages are four different netlists, because ``STAGE`` is
+  a parameter that reaches the units only as a compare constant. One hard
+  macro cannot serve all four, so ``make pnr`` lays out stage 0 alone as the
+  receive stage. A stage-number input tied off in ``dfc_core`` would let one
+  macro serve every receive stage.
 
 Missed or partly measured targets
 ---------------------------------
@@ -62,6 +70,19 @@ Missed or partly measured targets
   netlist does not keep.
 * Hold is not timed on the stitched netlists, and the power figures of
   ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
+* The receive stage (``stage_rx`` of ``make pnr``) has not been laid out.
+  Both attempts were stopped by the kernel's out-of-memory killer in global
+  placement, at peaks of 6.1 and 6.3 GB while other jobs shared the 23 GB
+  machine. The furthest step reached is the I/O placement. At the floorplan
+  it has 367,979 cells and 82 macros, a die of 1,369 um square and 418 ps of
+  setup slack with an ideal clock.
+* The transmit stage (``stage_tx``) had not finished global placement after
+  35 minutes when the figures were taken. At the floorplan it has 299,020
+  cells and 42 macros, a die of 1,026 um square and 423 ps of setup slack
+  with an ideal clock.
+* The flow's KLayout DRC is not part of ``make pnr``. On the segment it
+  reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
+  stopped, so only the router's DRC and the antenna check are clean.
 
 Weaknesses
 ----------
@@ -168,6 +189,23 @@ These bins were reached by no top-level test of the suite (``make fcov``):
   at once.
 * ``proto.v6.vxlan.v6.tcp``: the random mix draws TCP inside IPv6 VXLAN over
   IPv6 too rarely for the suite's seeds, and no directed frame has it.
+
+* Hold repair adds 22,892 buffers to the wildcard segment (18% of its
+  cells), mostly on the row-write data. Every segment input is given the
+  30 ps minimum delay of a flop with no logic in front, while in the stage
+  these inputs pass the update decode first, so the budget overstates the
+  hold risk.
+* The layout's power figures are taken at the slow corner with the default
+  switching activity, because no activity from simulation is read. They are
+  not a measure of the power under traffic.
+* The stage netlists used by ``make pnr`` were synthesized against the timing
+  model of an earlier layout of the segment, which was routed up to M7. The
+  segment now stops at M6, so its pins are the same and only its model
+  differs.
+* The power grid of a stage leaves some vias out between the M5 straps and
+  the M4 supply pins of the SRAM macros (warning PDN-0110), where a strap
+  only touches the edge of a pin. The grid has not been checked for opens or
+  IR drop at the macros.
 
 Failing tests
 -------------
