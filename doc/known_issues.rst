@@ -129,6 +129,12 @@ Weaknesses
   cycle the microarchitecture gives (the first free cycle, port 0 first). The
   interface allows a window of six cycles, so a change of that choice needs
   the unit test's model changed with it.
+* The counter checker's response-hold check was rewritten on a packed copy
+  of the bank responses, because Verilator refused the sampled-value function
+  on elements of the unpacked port. The ``cntmtr`` unit test then builds and
+  passes in plain Verilator, but the failure seen in banks 1 to 3 after
+  power-up in a plain Verilator build of the top-level harness has not been
+  rerun there, because that build takes about 22 minutes.
 * A charge at a frame's end goes to whatever its meter holds then. If an
   MTR_WRITE reconfigured the meter in between, the charge uses the color
   given under the old configuration on the new buckets, and a meter disabled

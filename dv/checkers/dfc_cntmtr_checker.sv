@@ -113,13 +113,17 @@ module dfc_cntmtr_checker #(
   // A bank's response register loads only for a read, so its data holds
   // between responses. The first cycle after reset is skipped, because a
   // read in flight when reset rose may still load it.
+  // Copy the responses into a packed array, because Verilator refuses a
+  // sampled-value function on elements of an unpacked array port.
+  logic [BANKS-1:0][127:0] bank_word;
+
+  always_comb begin
+    for (int i = 0; i < BANKS; i++) bank_word[i] = {bank_bytes[i], bank_packets[i]};
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     bank_response_held :
-    assert property (!$past(
-        rst
-    ) && !bank_rsp_valid[b] |-> $stable(
-        {bank_bytes[b], bank_packets[b]}
-    ))
+    assert property (!$past(rst) && !bank_rsp_valid[b] |-> $stable(bank_word[b]))
     else begin
       failures++;
       $error("%m: bank %0d response data changed without a response", b);

@@ -1008,7 +1008,7 @@ module tb_cntmtr;
 
     // Frames longer than the window, with ends before and after their headers
     start_phase(PH_LONG, "long frames with held updates and charges");
-    for (int i = 0; i < 600; i++) begin
+    for (int i = 0; i < 1000; i++) begin
       push_touched_read();
       run(SLOT_PERIOD);
     end
