@@ -48,8 +48,9 @@ S1 to S6 from a second one.
      - high
      - The displacement search refuses a path that visits a bucket twice.
      - The mover's bound checker (no bucket listed twice), the mover model
-       (``make mover-model``), the ``update`` unit test and the ``exact_fill``
-       top-level test.
+       (``make mover-model``), the ``update`` unit test, and the ``exact_fill``
+       and ``exact_path8`` top-level tests (a path of eight moves, every moved
+       flow still hitting afterwards).
    * - R5
      - During a move one entry sits in two ways with the same key. A one-hit
        assumption fails, and the move writes into a visible place.
@@ -58,8 +59,10 @@ S1 to S6 from a second one.
        into a visible place. The hit select is a priority select whose
        assertion allows equal duplicates.
      - The duplicate-hit assertion in the exact table's checker, the ``exact``
-       unit test (moves with duplicates), and ``exact_fill``, which looks up
-       flows on every slot of their port while they are moved.
+       unit test (moves with duplicates), ``exact_fill``, which looks up
+       flows on every slot of their port while they are moved, and
+       ``exact_path8``, which looks up the eight flows of one path in every
+       slot of both ports throughout the insert.
    * - R6
      - The stash is full and an insert is refused. The host deletes a stashed
        entry and retries, but the place stays visible in the active epoch, so

@@ -36,8 +36,8 @@ Missed or partly measured targets
 * The 95% exact fill is run in the suite (``exact_fill``) on the transmit
   instance only. Each insert takes at least two update slots, so the transmit
   fill runs for about 211,000 cycles (12 minutes in the simulator). The
-  receive fill (``+fill=rx``, about 440,000 cycles) reached 95.0% in a hand
-  run of the plain Verilator build and is not in the suite.
+  receive fill (``+inst=rx``, about 440,000 cycles) is measured by
+  ``make top-figures`` and is not in the suite.
 * ``dfc_core_rx`` misses 3,125 ps by 6,330 ps in the stitched netlist, with
   18,395 missed endpoints between units. Every one starts at the update bus of
   ``dfc_update``, which drives about 100 pins in all four stages through
@@ -92,6 +92,13 @@ Weaknesses
   ingress checker asserts.
 * The order in which the exact table picks between equal duplicate hits
   cannot be seen at its outputs, so no test checks it.
+* ``exact_path8`` fills every lookup slot of both ports with the eight flows
+  of the path in turn, so each moved flow is looked up on one slot in eight
+  of each port rather than on every slot. A single flow on every slot of its
+  port while it moves is covered by ``exact_fill`` only.
+* ``exact_path8`` sees the displacement search only through its outcome (the
+  completion's place, the place each moved flow's delete reports, the hits
+  and the stash count), not through the order in which buckets are read.
 * A write-1-to-clear of an interrupt status bit in the same cycle as the
   hardware sets it is not tested at the top level, because that cycle cannot
   be chosen from the ports.

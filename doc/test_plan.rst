@@ -61,8 +61,11 @@ line_rate         64-byte GRE and IPv6 traffic on both ports of both instances a
                   line rate while commands keep the update slots busy. Measures
                   Mpps, overflows, accept-to-result latency (exactly L) and frame
                   start to result (at most L + 4).
-burst_rate        Fourteen 64-rule bursts under full traffic, back to back and
-                  with a commit after each. Measures rules per second.
+burst_rate        64-rule bursts under full traffic, back to back and with a
+                  commit after each. Measures rules per second. The receive
+                  instance takes fourteen bursts in each of two stages, and
+                  ``+inst=tx`` splits the transmit stage's free segments over
+                  the two phases.
 commit_edge       Commit times equal to a packet's timestamp and just below it on
                   both ports. Each packet's epoch follows its own timestamp.
 cmd_errors        Every error status with back-pressure on the completions.
@@ -74,9 +77,16 @@ reset_tx          while the other runs on, with a frame and a command in the
 exact_stash       Exact flows that share both buckets, so the stash fills.
 exact_displace    Inserts whose two buckets are full but which the mover places
                   by displacement, with lookups of the moved flow and the key.
-exact_fill        Seeded random flows to 95% of the transmit instance's exact
-                  places with no refusal and the stash never over 16, and flows
-                  looked up on every slot while the mover displaces them.
+exact_path8       On both instances, an insert whose displacement path is
+                  exactly eight moves, with the moved flows looked up in every
+                  slot of both ports from before the search until after the
+                  last move. Then an insert that would need a ninth move goes to
+                  the stash, the stash fills, and one more insert is refused
+                  with every earlier flow still hitting with its own action.
+exact_fill        Seeded random flows to 95% of an instance's exact places
+                  (transmit in the suite, ``+inst=rx`` for receive) with no
+                  refusal and the stash never over 16, and flows looked up on
+                  every slot while the mover displaces them.
 stash_retry       Stash full, refusal, delete, refusal again before the commit,
                   commit and a successful retry.
 jumps             A rule set that reaches every stage through jumps and defaults.

@@ -8,6 +8,8 @@
 #include "dfc_defs.h"
 #include "dfc_regs.h"
 
+int chosen_instance(Bench& bench, int fallback);
+
 namespace {
 
 const double kClockMhz = 320.0;
@@ -379,58 +381,68 @@ void test_line_rate(Bench& bench) {
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
 }
 
+// The receive instance by default; +inst=tx selects the transmit one
 void test_burst_rate(Bench& bench) {
   setup(bench);
   bench.watchdog = bench.cycle + 600000;
-  Instance& rx = bench.rx();
+  Instance& in = *bench.inst[chosen_instance(bench, kReceive)];
   TrafficMix mix;
   mix.sixty_four_only = true;
-  const int bursts = 14;
 
   for (int phase = 0; phase < 2; ++phase) {
-    const int stage = phase == 0 ? 1 : 3;
-    Driver& d = *rx.driver;
+    const int stage = in.stages == 1 ? 0 : (phase == 0 ? 1 : 3);
+    Driver& d = *in.driver;
     d.define_group(stage, 7, {F_SPORT, F_DPORT}, {}, false);
     d.define_group(stage, 8, {F_SPORT}, {}, false);
     d.commit(0);
-    rx.flush_driver();
-    wait_commands(bench, rx);
-    for (int p = 0; p < 2; ++p) offer(bench, rx, p, 6000, mix);
+    in.flush_driver();
+    wait_commands(bench, in);
+    for (int p = 0; p < 2; ++p) offer(bench, in, p, 6000, mix);
     bench.run(200);
 
     // Fill the stage to a segment boundary, so every measured burst is one whole segment
-    const int partial = (1024 - d.free_rules(stage)) % 64;
+    const int partial = (in.wc_rules - d.free_rules(stage)) % 64;
     if (partial != 0) {
       for (int r = 0; r < 64 - partial; ++r)
-        d.add_rule(stage, 8, r, {pred_value(F_SPORT, 60000 + r, 0xFFFF)}, queue_action(1));
-      rx.flush_driver();
-      wait_commands(bench, rx);
+        d.add_rule(stage, 8, phase * 64 + r, {pred_value(F_SPORT, 60000 + phase * 64 + r, 0xFFFF)},
+                   queue_action(1));
+      in.flush_driver();
+      wait_commands(bench, in);
     }
 
-    rx.ring.first_beat_cycle = 0;
-    rx.ring.burst_rules_done = 0;
+    // Fourteen bursts in a stage of its own, or the one stage's free segments split over both
+    // phases
+    const int free_segments = d.free_rules(stage) / 64;
+    const int bursts = in.stages == 1 ? (free_segments + 1 - phase) / (2 - phase) : 14;
+    std::printf("%s: %d bursts into stage %d, %s\n", in.name, bursts, stage,
+                phase == 0 ? "back to back" : "a commit after each");
+    in.ring.first_beat_cycle = 0;
+    in.ring.burst_rules_done = 0;
+    // Priorities and ports go on from the first phase, which shares the transmit stage
     for (int b = 0; b < bursts; ++b) {
+      const int first = (phase * 14 + b) * 64;
       for (int r = 0; r < 64; ++r)
-        d.add_rule(stage, 7, b * 64 + r,
-                   {pred_value(F_SPORT, 2000 + b * 64 + r, 0xFFFF), pred_value(F_DPORT, 7, 0xFFFF)},
+        d.add_rule(stage, 7, first + r,
+                   {pred_value(F_SPORT, 2000 + first + r, 0xFFFF), pred_value(F_DPORT, 7, 0xFFFF)},
                    queue_action(r + 1));
       d.flush();
       if (phase == 1) d.commit(0);
     }
-    rx.flush_driver();
-    wait_commands(bench, rx);
-    const double cycles = static_cast<double>(rx.ring.last_completion_cycle - rx.ring.first_beat_cycle);
-    const double rate = rx.ring.burst_rules_done * kClockMhz / cycles;
-    bench.report(phase == 0 ? "burst_rate rx M rules/s (back to back)"
-                            : "burst_rate rx M rules/s (commit after each)",
-                 rate, "M rules/s");
-    if (rate < 60.0) bench.error("wildcard insert rate below 60 M rules/s");
+    in.flush_driver();
+    wait_commands(bench, in);
+    const double cycles = static_cast<double>(in.ring.last_completion_cycle - in.ring.first_beat_cycle);
+    const double rate = in.ring.burst_rules_done * kClockMhz / cycles;
+    char name[80];
+    std::snprintf(name, sizeof name, "burst_rate %s M rules/s (%s)", in.name,
+                  phase == 0 ? "back to back" : "commit after each");
+    bench.report(name, rate, "M rules/s");
+    if (rate < 60.0) bench.error(std::string(in.name) + ": wildcard insert rate below 60 M rules/s");
     bench.drain(200000);
   }
   std::printf("headers with either epoch allowed: %llu\n",
-              static_cast<unsigned long long>(rx.uncertain_epochs));
+              static_cast<unsigned long long>(in.uncertain_epochs));
   print_traffic(bench);
-  bench.check_stats(kReceive);
+  bench.check_stats(in.which);
 }
 
 void test_commit_edge(Bench& bench) {
@@ -1773,6 +1785,7 @@ bool run_test(Bench& bench, const std::string& name) {
   else if (name == "exact_stash") test_exact_stash(bench);
   else if (name == "exact_fill") { void test_exact_fill(Bench&); test_exact_fill(bench); }
   else if (name == "exact_displace") { void test_exact_displace(Bench&); test_exact_displace(bench); }
+  else if (name == "exact_path8") { void test_exact_path8(Bench&); test_exact_path8(bench); }
   else if (name == "jumps") test_jumps(bench);
   else if (name == "seg_replace") test_seg_replace(bench);
   else if (name == "burst_behind_commit") test_burst_behind_commit(bench);
