@@ -6,6 +6,9 @@
 #include <string>
 
 #include "bench.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 bool run_test(Bench& bench, const std::string& name);
 bool run_post_test(Bench& bench, const std::string& name);
@@ -27,6 +30,10 @@ int main(int argc, char** argv) {
   }
   bench.fcov.print();
   for (const std::string& bin : bench.fcov.undeclared) bench.error("coverage bin " + bin + " is not declared");
+#if VM_COVERAGE
+  // Write the counts to the file named by +verilator+coverage+file+
+  bench.context->coveragep()->write();
+#endif
   std::printf("%llu cycles, %d errors\n", static_cast<unsigned long long>(bench.cycle), bench.errors);
   if (bench.errors) {
     std::printf("TEST FAILED\n");

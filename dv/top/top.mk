@@ -15,17 +15,21 @@ TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp d
 TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_length.cpp \
 	tests_mover.cpp tests_random.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
-TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath $(TOP_BUILD)) -I$(abspath dv/model) \
+TOP_CXX_OPT ?= -O2
+TOP_X_ASSIGN ?= --x-assign unique
+TOP_EXTRA_VFLAGS ?=
+TOP_CXXFLAGS := $(TOP_CXX_OPT) -std=c++17 -I$(abspath $(TOP_BUILD)) -I$(abspath dv/model) \
 	-I$(abspath dv/top) -I$(abspath sw)
 TOP_VFLAGS := --cc --exe --build -j $(JOBS) --top-module dfc_top --assert \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	$(TOP_X_ASSIGN) --x-initial unique $(TOP_EXTRA_VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	+incdir+rtl/include --Mdir $(TOP_BUILD)/obj -o Vdfc_top \
 	-CFLAGS "$(TOP_CXXFLAGS)"
 TOP_DEFS_PERL := if (/^`define\s+DFC_(\w+)\s+(\d+\x27([dhb]))?([0-9A-Fa-f]+)\s*$$/) { my ($$n, $$b, $$v) = ($$1, $$3, $$4); $$v = "0x$$v" if defined $$b && $$b eq "h"; $$v = oct("0b$$v") if defined $$b && $$b eq "b"; print "\#define DEF_$$n $$v\n" }
 TOP_TEST ?= smoke
 TOP_SEED ?= 1
 
-.PHONY: range-cover mover-model top-run top-figures top-harness-verilator regress fcov
+.PHONY: range-cover mover-model top-run top-figures $(TOP_FIGURE_RUNS) top-harness-verilator \
+	regress fcov coverage
 
 # The model reads the shared definitions through a generated C header
 $(TOP_DEFS_H): rtl/include/dfc_defs.vh dv/top/top.mk
@@ -63,11 +67,19 @@ test: mover-model
 top-run: $(TOP_HARNESS)
 	$(TOP_HARNESS) +test=$(TOP_TEST) +seed=$(TOP_SEED)
 
-# Measured figures of the throughput tests
-top-figures: $(TOP_HARNESS)
-	@for t in line_rate burst_rate exact_fill; do \
-	  $(TOP_HARNESS) +test=$$t +seed=1 | grep -E '^(RESULT|TEST)'; \
-	done
+# Measured figures of the throughput tests, on both instances. Each run is a target of its own,
+# so make -j2 top-figures runs two at a time; the receive fill is the longest and starts first.
+TOP_FIGURES := exact_fill.rx line_rate burst_rate.rx burst_rate.tx exact_fill.tx
+TOP_FIGURE_RUNS := $(addprefix top-figure.,$(TOP_FIGURES))
+
+top-figures: $(TOP_FIGURE_RUNS)
+	@for f in $(TOP_FIGURES); do grep -hE '^(RESULT|TEST)' $(TOP_BUILD)/figures/$$f.log; done
+
+$(TOP_FIGURE_RUNS): top-figure.%: $(TOP_HARNESS)
+	@mkdir -p $(TOP_BUILD)/figures
+	@echo "top-figures: running $(subst ., +inst=,$*)"
+	@$(TOP_HARNESS) +test=$(subst ., +inst=,$*) +seed=1 > $(TOP_BUILD)/figures/$*.log 2>&1; \
+	  status=$$?; grep -hE '^(RESULT|TEST)' $(TOP_BUILD)/figures/$*.log; exit $$status
 
 # The same harness built by plain Verilator, for line and branch coverage
 top-harness-verilator:
@@ -85,3 +97,18 @@ regress: $(TOP_HARNESS)
 fcov: $(TOP_HARNESS)
 	$(PYTHON) dv/scripts/top_runs.py --harness $(TOP_HARNESS) --build $(TOP_BUILD)/fcov \
 	  --jobs $(JOBS) --table $(TOP_BUILD)/fcov/table.txt
+
+# Line and branch coverage of the unit and top-level tests in Verilator, outside CI. The build
+# trades run speed for build time: split output, -O1 for the model and the fast path, -O0 for
+# the slow path, and X assignments left to Verilator's default.
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_JOBS ?= 3
+COVERAGE_VFLAGS := --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
+coverage:
+	@echo "coverage: building the harness with coverage"
+	$(MAKE) --no-print-directory top-harness SIM_CXX=$(VERILATOR) BUILD=$(COVERAGE_BUILD) \
+	  JOBS=$(COVERAGE_JOBS) TOP_CXX_OPT=-O1 TOP_X_ASSIGN= TOP_EXTRA_VFLAGS='$(COVERAGE_VFLAGS)'
+	$(PYTHON) dv/scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
+	  --harness $(COVERAGE_BUILD)/top/obj/Vdfc_top --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR)
