@@ -8,9 +8,22 @@ failures are reported as known and do not fail the target.
 Features not built yet
 ----------------------
 
-* The coverage target is not built. A plain Verilator build of the whole
-  top-level harness takes about 22 minutes on this machine, which does not fit
-  the CI budget, so line and branch coverage has not been measured.
+* Line and branch coverage has not been measured over the suite.
+  ``make coverage`` builds the top-level harness and the unit testbenches in
+  Verilator with line and branch coverage, runs the suite, and tabulates the
+  coverage points of each RTL file against 90%. Its one run, on the RTL of
+  commit 3a53f7c, gave no table for the suite. The harness build took about
+  an hour on the shared machine. Every top-level test and the ``cntmtr`` unit
+  test then stopped on the counter checker's ``bank_response_held``
+  assertion, which fails under Verilator shortly after reset and passes in
+  the simulator. The ``parser`` and ``ram`` testbenches were not built
+  because of a fault in the script, fixed since, the ``update`` build ran out
+  of memory, and the ``core`` build was stopped unfinished. Until a full
+  table exists, every unit counts as under target.
+* The four unit tests that did run (``compress``, ``exact``, ``rss`` and
+  ``wcam``) cover 13 RTL files. By these tests alone, three files are under
+  90%: ``dfc_compress`` (59.4% of lines, 68.6% of branches), ``dfc_crc`` (no
+  line covered) and ``dfc_toeplitz`` (50.0% of branches).
 * The equivalence check of a routed netlist is not built. The whole of
   ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
   of memory after 10 minutes 46 seconds in mapping), so ``make synth-block``
