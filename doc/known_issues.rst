@@ -199,8 +199,11 @@ Weaknesses
   writes key bits that the group ID then overwrites) and M059 (``dfc_rss.v``,
   the selected markers reset to ones while the lookup markers they are ANDed
   with reset to zeros) survive and are equivalent by reasoning, but are not
-  proved so. eqy did not finish either module (over 8,000 partitions for
-  ``dfc_rss``), so ``make mutants`` fails on both.
+  proved so. eqy did not finish either module: it had not split
+  ``dfc_keybuild`` into partitions after 25 minutes, and it proved 6,020 of
+  the 8,432 partitions of ``dfc_rss`` in 22 minutes before it was stopped,
+  with each Toeplitz partition taking about 1.5 minutes. ``make mutants``
+  fails on both.
 
 Functional coverage not reached
 -------------------------------
