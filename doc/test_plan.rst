@@ -210,12 +210,13 @@ Formal proofs
 
 You run the SymbiYosys proofs with ``make formal``, which prints one line per
 proof. Each proof has one harness and one ``.sby`` file in ``dv/formal/``, and
-the solver works in ``build/formal/``. Every harness
-starts from reset, drives the unit from free inputs and may assert reset again
-in any cycle. The proofs are k-induction proofs with k = 4 unless another k
-or a bounded proof is given below, and each is given 100 s. A proof that fails, is left undecided
-or runs out of time fails the target. Each property is also written as a concurrent assertion in the unit's
-bound checker (the SVA twin), so it is checked in the simulation tests as well.
+the solver works in ``build/formal/``. Every harness starts from reset, drives
+the unit from free inputs and may assert reset again in any cycle. The proofs
+are k-induction proofs with k = 4 unless another k or a bounded proof is given
+below, and each is given 100 s. A proof that fails, is left undecided or runs
+out of time fails the target. Each property is also written as a concurrent
+assertion in the unit's bound checker (the SVA twin), so it is checked in the
+simulation tests as well.
 
 The header queue is proved twice. In ``any_pop`` the port's slot may come in
 any cycle. In ``slot_pace`` the port is given a slot at least once in every
@@ -225,6 +226,11 @@ that the update engine instantiates (task ``depth4``, 4 entries of 192 bits)
 and at a depth that is not a power of two (task ``depth3``), under a free
 ``m_cpl_tready``, with pushes only when it is not full. The ingress proof
 leaves the taps, the time bus and the commit inputs free.
+
+Order, loss and duplication are proved by following one accepted entry,
+chosen freely by the solver. The harness counts the entries ahead of it and
+checks that it leaves after exactly those entries, with its own contents.
+Because the choice is free, the proof covers every entry.
 
 The lowest-bit encoder is proved alone at the three widths that the wildcard
 memory uses (64 rules, 16 and 8 positions), with k = 2. The wildcard memory
@@ -265,11 +271,6 @@ result of that arithmetic. The harness keeps, for each meter, the time and
 tokens that its last operation left, and checks that every charge and every
 length fix starts from them. Packets, length fixes and configuration writes
 come in separate cycles, as the slots give them.
-
-Order, loss and duplication are proved by following one accepted entry,
-chosen freely by the solver. The harness counts the entries ahead of it and
-checks that it leaves after exactly those entries, with its own contents.
-Because the choice is free, the proof covers every entry.
 
 =====================  ==========================================  =========================
 Proof                  Property                                    SVA twin
