@@ -116,10 +116,10 @@ S1 to S6 from a second one.
      - high
      - Count the true length. Hold an open frame's counter update to its tlast,
        and charge the meter the difference from the estimate then.
-     - ``length_true``, ``length_limits``, ``length_line_rate`` and
-       ``length_reset`` top-level tests, and the ``cntmtr`` unit test (held
-       updates, charges up and down, empty and full buckets, every header on
-       one meter, reset while held).
+     - ``length_true``, ``length_limits``, ``length_line_rate``,
+       ``length_reset`` and ``length_overdrive`` top-level tests, and the
+       ``cntmtr`` unit test (held updates, charges up and down, empty and full
+       buckets, every header on one meter, reset while held).
    * - S3
      - Rule 5 denies a subnet and rule 6 allows a wider range. Changing rule 5
        needs a delete, a commit, an insert and a second commit, and between the
