@@ -89,10 +89,14 @@ Missed or partly measured targets
   machine. The furthest step reached is the I/O placement. At the floorplan
   it has 367,979 cells and 82 macros, a die of 1,369 um square and 418 ps of
   setup slack with an ideal clock.
-* The transmit stage (``stage_tx``) had not finished global placement after
-  35 minutes when the figures were taken. At the floorplan it has 299,020
-  cells and 42 macros, a die of 1,026 um square and 423 ps of setup slack
-  with an ideal clock.
+* The transmit stage (``stage_tx``) had reached detailed placement when the
+  figures were taken, after 39 minutes of global placement. After placement
+  and buffering it misses setup at the slow corner by 3,949 ps (TNS
+  -4,288 ns, ideal clock) with 770,375 cells. The worst path runs from the
+  ``upd_data`` port to the ``row_data`` pins of the segments: the 1,536-bit
+  row bus reaches every segment across a die of 1,026 um square that is
+  mostly macros, through long buffer chains. The row write needs a register
+  stage beside each group of segments, which is an RTL change.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
