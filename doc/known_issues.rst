@@ -63,17 +63,18 @@ Missed or partly measured targets
   which a row lands, so it was not made.
 * ``dfc_core_tx`` missed by 248 ps in the stitched netlist, in
   ``dfc_update_mover`` from ``head_reg`` to ``node_valid_reg``. The mover was
-  changed at ``62b683c`` and ``dfc_update_tx`` alone now meets with 1,071 ps,
-  but the stitched transmit core has not been timed again.
+  changed at ``62b683c`` and ``dfc_update_tx`` alone now meets with 1,071 ps.
+  With that netlist the stitched transmit core still misses by 21 ps at 1,640
+  tile flops, all behind the update bus fan-out (``upd_mask``, 258 pins).
 * Stitched netlists are timed as they stand, with nets of high fan-out
   between gates unbuffered, so their slack is lower than after layout repair.
   Synthesis buffers only nets that reach 8 or more register or macro pins.
-* Equivalence has been proved for 31 of the 39 blocks of ``make equiv``.
+* Equivalence has been proved for 35 of the 39 blocks of ``make equiv``.
   ``dfc_keybuild_s0`` had no answer within its 1,800 s (exit 2, 25,585
   compare points open), which counts as a failure. ``dfc_keybuild_s1`` to
-  ``s3``, ``dfc_exact_rx1`` to ``rx3`` and ``dfc_update_tx`` had no answer yet
-  when the results were written, because the proofs ran two at a time on a
-  loaded machine (``syn/README.rst``, Equivalence and gate-level simulation).
+  ``s3`` had no answer yet when the results were written, because the proofs
+  ran two at a time on a loaded machine (``syn/README.rst``, Equivalence and
+  gate-level simulation).
 * The block results of ``syn/README.rst`` were measured on the units of
   ``3a53f7c``, before the true-length changes of ``dfc_ingress`` and
   ``dfc_cntmtr`` and the mover change of ``dfc_update`` were landed. The
