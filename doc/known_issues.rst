@@ -78,7 +78,9 @@ Missed or partly measured targets
 * The block results of ``syn/README.rst`` were measured on the units of
   ``3a53f7c``, before the true-length changes of ``dfc_ingress`` and
   ``dfc_cntmtr`` and the mover change of ``dfc_update`` were landed. The
-  gate-level runs of ``make gate-sim`` used the same netlists and tests.
+  gate-level runs of ``make gate-sim`` used the same netlists and tests. The
+  targets were run in parts, and ``make synth-block`` has not been run from a
+  clean tree in one go (about 60 minutes of synthesis on a loaded machine).
 * On the netlist of ``dfc_cntmtr`` the bank response and bucket limit checks
   of its checker are tied off, because they probe RTL registers that the
   netlist does not keep.
