@@ -217,10 +217,10 @@ Functional coverage not reached
 
 These bins were reached by no top-level test of the suite (``make fcov``):
 
-* ``mover.moves.5`` to ``mover.moves.8``: no insert takes a path of five or
-  more displacements. The breadth-first search finds the shortest path, and
-  even the 95% fill of ``exact_fill`` gives paths of at most four moves, so
-  long paths need keys chosen for them, which no test does yet.
+* ``mover.moves.5`` to ``mover.moves.7``: no insert takes a path of five to
+  seven displacements. The breadth-first search finds the shortest path, and
+  even the 95% fill of ``exact_fill`` gives paths of at most four moves. Only
+  ``exact_path8`` chooses keys for a long path, and it builds one of eight.
 * ``stash.used.above_16``: no test holds stash entries in more than one stage
   at once.
 * ``proto.v6.vxlan.v6.tcp``: the random mix draws TCP inside IPv6 VXLAN over
