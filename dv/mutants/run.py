@@ -64,6 +64,25 @@ def waiver(row):
     return ""
 
 
+def proof(row):
+    note = row["note"].strip()
+    return note.lower().startswith("proved:") and bool(note[7:].strip())
+
+
+def prove(row, build):
+    """Prove a surviving mutant equal to the original. Returns the outcome and its detail."""
+    copy = build / row["id"]
+    work = build / f"{row['id']}-proof"
+    log = build / f"{row['id']}-proof.log"
+    command = [sys.executable, str(ROOT / "dv/mutants/prove.py"), row["id"],
+               str(ROOT / row["file"]), str(copy / row["file"]), "--work", str(work)]
+    with open(log, "w") as handle:
+        code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+    if code != 0:
+        return "survived", f"equivalence not proved, see {log}"
+    return "proved", "equivalent by induction"
+
+
 def make_copy(row, build):
     copy = build / row["id"]
     if copy.exists():
@@ -178,6 +197,8 @@ def main():
 
     def one(row):
         outcome, detail = run_row(row, build, args.harness, args.timeout, unit_names)
+        if outcome == "survived" and proof(row):
+            outcome, detail = prove(row, build)
         if outcome == "survived" and waiver(row):
             outcome = "waived"
             detail += f"; waived: {waiver(row)}"
@@ -193,7 +214,8 @@ def main():
     for outcome in outcomes.values():
         counts[outcome] = counts.get(outcome, 0) + 1
     summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in
-                        ("killed", "survived", "waived", "build error", "time-out", "bad row"))
+                        ("killed", "proved", "survived", "waived", "build error", "time-out",
+                         "bad row"))
     print(f"mutants: {summary}, {len(rows) - len(running)} skipped")
     bad = sum(counts.get(k, 0) for k in ("survived", "build error", "time-out", "bad row"))
     return 1 if bad else 0
