@@ -5,8 +5,9 @@ The architecture was reviewed against the requirements by working concrete
 cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the cycle budgets. Each row below gives the
 failing case, its severity, the fix now in the design, and the test or run
-that covers it. Rows R1 to R9 came from the first review of the plan and rows
-S1 to S6 from a second one.
+that covers it. Rows R1 to R9 came from the first review of the plan, rows
+S1 to S6 from a second one, and rows T1 to T4 from the timing of the whole
+block and a review of the code.
 
 .. list-table::
    :header-rows: 1
@@ -155,3 +156,39 @@ S1 to S6 from a second one.
      - A power-on reset input, ``por``, clears the frame trackers. The
        instance resets leave them running.
      - ``power_on`` top-level test, from random initial state.
+   * - T1
+     - The update bus leaves ``dfc_update`` as single drivers and reaches every
+       table unit of every stage. One bit of ``upd_mask`` drives 109 pins in the
+       receive core, and ``upd_data`` crosses a stage that is mostly macros to
+       reach the segments' row inputs.
+     - high
+     - None yet. A registered copy of the bus for each stage or group of
+       segments moves the cycle in which a write lands, so the update
+       handshake and every unit's request timing change with it. The miss is
+       in the known issues.
+     - ``make synth-block`` (receive core -6,330 ps stitched) and ``make pnr``
+       (transmit stage -3,949 ps after placement), in ``syn/README.rst`` and
+       ``pnr/README.rst``.
+   * - T2
+     - The mover's breadth-first search selected the next candidate with
+       64-way selects off its list head and wrote the node flags in the same
+       cycle, about 24 logic levels.
+     - medium
+     - The candidate is loaded one step ahead, so the search takes the same
+       cycles with the selects off the path.
+     - ``make synth-block`` (``dfc_update_tx`` from -23 ps to +1,071 ps), the
+       ``update`` unit test, ``exact_fill`` and ``exact_path8``.
+   * - T3
+     - ``STAGE`` reaches the lookup units only as a compare constant, yet as a
+       parameter it makes the four receive stages four different netlists, so
+       one hard macro cannot serve them all.
+     - medium
+     - None yet. A stage-number input tied off in ``dfc_core`` would let one
+       macro serve every receive stage. The layout lays out stage 0 alone.
+     - ``make pnr`` (``pnr/README.rst``).
+   * - T4
+     - The completion FIFO wrapped its pointers at their width, so a depth
+       other than a power of two lost or repeated completions.
+     - low
+     - The pointers wrap at the depth.
+     - The FIFO proof of ``make formal`` at depths 4 and 3.
