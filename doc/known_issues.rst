@@ -212,20 +212,6 @@ Weaknesses
   with each Toeplitz partition taking about 1.5 minutes. ``make mutants``
   fails on both.
 
-Functional coverage not reached
--------------------------------
-
-These bins were reached by no top-level test of the suite (``make fcov``):
-
-* ``mover.moves.5`` to ``mover.moves.7``: no insert takes a path of five to
-  seven displacements. The breadth-first search finds the shortest path, and
-  even the 95% fill of ``exact_fill`` gives paths of at most four moves. Only
-  ``exact_path8`` chooses keys for a long path, and it builds one of eight.
-* ``stash.used.above_16``: no test holds stash entries in more than one stage
-  at once.
-* ``proto.v6.vxlan.v6.tcp``: the random mix draws TCP inside IPv6 VXLAN over
-  IPv6 too rarely for the suite's seeds, and no directed frame has it.
-
 * Hold repair adds 22,892 buffers to the wildcard segment (18% of its
   cells), mostly on the row-write data. Every segment input is given the
   30 ps minimum delay of a flop with no logic in front, while in the stage
@@ -242,6 +228,20 @@ These bins were reached by no top-level test of the suite (``make fcov``):
   the M4 supply pins of the SRAM macros (warning PDN-0110), where a strap
   only touches the edge of a pin. The grid has not been checked for opens or
   IR drop at the macros.
+
+Functional coverage not reached
+-------------------------------
+
+These bins were reached by no top-level test of the suite (``make fcov``):
+
+* ``mover.moves.5`` to ``mover.moves.7``: no insert takes a path of five to
+  seven displacements. The breadth-first search finds the shortest path, and
+  even the 95% fill of ``exact_fill`` gives paths of at most four moves. Only
+  ``exact_path8`` chooses keys for a long path, and it builds one of eight.
+* ``stash.used.above_16``: no test holds stash entries in more than one stage
+  at once.
+* ``proto.v6.vxlan.v6.tcp``: the random mix draws TCP inside IPv6 VXLAN over
+  IPv6 too rarely for the suite's seeds, and no directed frame has it.
 
 Failing tests
 -------------
