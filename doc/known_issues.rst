@@ -202,15 +202,15 @@ Weaknesses
 * A meter proof that finds a fault ends as an error rather than a failure,
   because its counterexample from the bounded engine cannot be turned into a
   trace. ``make formal`` fails either way.
-* Mutants M036 (``dfc_keybuild.v``, the nibble loop runs one step more and
-  writes key bits that the group ID then overwrites) and M059 (``dfc_rss.v``,
-  the selected markers reset to ones while the lookup markers they are ANDed
-  with reset to zeros) survive and are equivalent by reasoning, but are not
-  proved so. eqy did not finish either module: it had not split
-  ``dfc_keybuild`` into partitions after 25 minutes, and it proved 6,020 of
-  the 8,432 partitions of ``dfc_rss`` in 22 minutes before it was stopped,
-  with each Toeplitz partition taking about 1.5 minutes. ``make mutants``
-  fails on both.
+* Mutants M036 (``dfc_keybuild.v``) and M059 (``dfc_rss.v``) survive their
+  tests and are proved equivalent in ``make mutants`` by ``prove.py``, which
+  drives Yosys's equivalence commands directly. eqy did not finish either
+  module (it had not partitioned ``dfc_keybuild`` after 25 minutes, and it
+  needed about 1.5 minutes for each of the 8,432 partitions of ``dfc_rss``).
+  The M036 proof compares only the changed process, between the registers
+  that feed it and the key registers, so it rests on the rest of the module
+  being the same text in both copies. The M059 proof covers the whole unit
+  with its two RAM wrappers cut out at their pins.
 
 * Hold repair adds 22,892 buffers to the wildcard segment (18% of its
   cells), mostly on the row-write data. Every segment input is given the

@@ -9,7 +9,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 PROOFS = ROOT / "dv/mutants/proofs"
-KEYS = ("top", "deps", "boxes", "cut", "compare", "drop", "unmatched", "depth")
+KEYS = ("top", "deps", "boxes", "cut", "compare", "drop", "outputs", "unmatched", "depth")
 
 
 def read_config(path):
@@ -46,6 +46,11 @@ def netlist_script(config, unit, name):
         steps.append(f"expose {cells} %ci1:+[en,we,addr,wdata,wmask] w:* %i")
     if config["drop"]:
         steps.append("delete " + " ".join(f"c:{c}" for c in words(config["drop"])))
+    # Compare only the named outputs, so the logic behind the cuts falls away
+    if config["outputs"]:
+        names = words(config["outputs"])
+        kept = " ".join(f"w:{w}" for w in names) + " %u" * (len(names) - 1)
+        steps += [f"delete -port o:* {kept} %d", "opt_clean -purge"]
     steps += ["opt_clean", f"rename {config['top']} {name}", f"write_rtlil ../{name}.il"]
     return "; ".join(steps)
 
