@@ -47,10 +47,6 @@ module dfc_exact #(
   localparam CANDIDATES = 2 * WAYS + 1;
   localparam [1:0] STAGE_ID = STAGE[1:0];
 
-  // Update address fields
-  localparam ADDR_TABLE = 15;
-  localparam ADDR_WAY = 13;
-
   // Response layouts
   localparam BKT_W = `DFC_EXR_BKT1 - `DFC_EXR_BKT0;
   localparam SEARCH_W = `DFC_EXR_STASH_FREE + STASH;
@@ -136,11 +132,11 @@ module dfc_exact #(
   always @(posedge clk) begin
     s3_epoch_reg       <= epoch;
     s3_key_reg         <= hash_key;
-    s3_index0_reg      <= bucket_op_taken ? upd_addr[INDEX_W-1:0] : hash_index0;
-    s3_index1_reg      <= bucket_op_taken ? upd_addr[INDEX_W-1:0] : hash_index1;
-    s3_table_reg       <= upd_addr[ADDR_TABLE];
-    s3_way_reg         <= upd_addr[ADDR_WAY+:WAY_W];
-    s3_stash_index_reg <= upd_addr[STASH_INDEX_W-1:0];
+    s3_index0_reg      <= bucket_op_taken ? upd_addr[`DFC_UPD_EX_BUCKET+:INDEX_W] : hash_index0;
+    s3_index1_reg      <= bucket_op_taken ? upd_addr[`DFC_UPD_EX_BUCKET+:INDEX_W] : hash_index1;
+    s3_table_reg       <= upd_addr[`DFC_UPD_EX_TABLE];
+    s3_way_reg         <= upd_addr[`DFC_UPD_EX_WAY+:WAY_W];
+    s3_stash_index_reg <= upd_addr[`DFC_UPD_EX_STASH+:STASH_INDEX_W];
     s3_vis_we_reg      <= upd_vis_we;
     s3_vis_val_reg     <= upd_vis_val;
     s3_entry_top_reg   <= upd_data[ENTRY_W-1:KEY_W];

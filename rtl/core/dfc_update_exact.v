@@ -461,26 +461,26 @@ module dfc_update_exact #(
         req_data[0+:`DFC_EXE_W] = new_entry;
         if (place_stash_reg) begin
           req_op = insert_reg ? `DFC_UOP_EX_STASH_WR : `DFC_UOP_EX_STASH_VIS;
-          req_addr[3:0] = place_bucket_reg[3:0];
+          req_addr[`DFC_UPD_EX_STASH+:`DFC_UPD_EX_STASH_W] = place_bucket_reg[`DFC_UPD_EX_STASH_W-1:0];
         end else begin
           req_op = insert_reg ? `DFC_UOP_EX_WRITE : `DFC_UOP_EX_VIS;
-          req_addr[15] = place_table_reg;
-          req_addr[14:13] = place_way_reg;
-          req_addr[0+:BKT_W] = place_bucket_reg;
+          req_addr[`DFC_UPD_EX_TABLE] = place_table_reg;
+          req_addr[`DFC_UPD_EX_WAY+:`DFC_UPD_EX_WAY_W] = place_way_reg;
+          req_addr[`DFC_UPD_EX_BUCKET+:`DFC_UPD_EX_BUCKET_W] = place_bucket_reg;
         end
       end
       M_READ: begin
         req_op = `DFC_UOP_EX_STASH_RD;
-        req_addr[3:0] = stash_index_reg;
+        req_addr[`DFC_UPD_EX_STASH+:`DFC_UPD_EX_STASH_W] = stash_index_reg;
       end
       M_SEARCH: begin
         req_data[0+:`DFC_EX_KEY_W] = entry_reg[`DFC_EXE_KEY+:`DFC_EX_KEY_W];
       end
       M_WRITE: begin
         req_op = `DFC_UOP_EX_WRITE;
-        req_addr[15] = move_table;
-        req_addr[14:13] = move_way;
-        req_addr[0+:BKT_W] = move_bucket;
+        req_addr[`DFC_UPD_EX_TABLE] = move_table;
+        req_addr[`DFC_UPD_EX_WAY+:`DFC_UPD_EX_WAY_W] = move_way;
+        req_addr[`DFC_UPD_EX_BUCKET+:`DFC_UPD_EX_BUCKET_W] = move_bucket;
         req_vis_we = 2'b11;
         req_vis_val = 2'b11;
         req_data[0+:`DFC_EXE_W] = moved_entry;
@@ -494,7 +494,7 @@ module dfc_update_exact #(
       end
       M_CLEAR: begin
         req_op = `DFC_UOP_EX_STASH_VIS;
-        req_addr[3:0] = stash_index_reg;
+        req_addr[`DFC_UPD_EX_STASH+:`DFC_UPD_EX_STASH_W] = stash_index_reg;
         req_vis_we = 2'b11;
         req_vis_val = 2'b00;
       end

@@ -39,10 +39,6 @@ module dfc_update_mover (
   localparam [COUNT_W-1:0] ROOTS = 7'd2;
   localparam [COUNT_W-1:0] NODE_LIMIT = NODES[COUNT_W-1:0];
 
-  // Update address fields
-  localparam ADDR_TABLE = 15;
-  localparam ADDR_WAY = 13;
-
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_READ = 4'd1;
   localparam [3:0] S_READ_WAIT = 4'd2;
@@ -287,31 +283,31 @@ module dfc_update_mover (
     req_entry   = {ENTRY_W{1'b0}};
     case (state_reg)
       S_READ: begin
-        req_addr[ADDR_TABLE] = head_table;
-        req_addr[0+:BKT_W]   = head_bucket;
+        req_addr[`DFC_UPD_EX_TABLE] = head_table;
+        req_addr[`DFC_UPD_EX_BUCKET+:`DFC_UPD_EX_BUCKET_W] = head_bucket;
       end
       S_SOURCE: begin
-        req_addr[ADDR_TABLE] = parent_table;
-        req_addr[0+:BKT_W]   = parent_bucket;
+        req_addr[`DFC_UPD_EX_TABLE] = parent_table;
+        req_addr[`DFC_UPD_EX_BUCKET+:`DFC_UPD_EX_BUCKET_W] = parent_bucket;
       end
       S_MOVE: begin
-        req_op                = `DFC_UOP_EX_WRITE;
-        req_addr[ADDR_TABLE]  = cur_table;
-        req_addr[ADDR_WAY+:2] = dest_way_reg;
-        req_addr[0+:BKT_W]    = cur_bucket;
-        req_vis_we            = 2'b11;
-        req_vis_val           = moved_vis_reg;
-        req_entry             = moved_entry;
+        req_op                                             = `DFC_UOP_EX_WRITE;
+        req_addr[`DFC_UPD_EX_TABLE]                        = cur_table;
+        req_addr[`DFC_UPD_EX_WAY+:`DFC_UPD_EX_WAY_W]       = dest_way_reg;
+        req_addr[`DFC_UPD_EX_BUCKET+:`DFC_UPD_EX_BUCKET_W] = cur_bucket;
+        req_vis_we                                         = 2'b11;
+        req_vis_val                                        = moved_vis_reg;
+        req_entry                                          = moved_entry;
       end
       S_KEY: begin
         // The way still shows the entry just copied away, so both epochs' bits are written
-        req_op                = `DFC_UOP_EX_WRITE;
-        req_addr[ADDR_TABLE]  = cur_table;
-        req_addr[ADDR_WAY+:2] = dest_way_reg;
-        req_addr[0+:BKT_W]    = cur_bucket;
-        req_vis_we            = 2'b11;
-        req_vis_val           = shadow_epoch ? 2'b10 : 2'b01;
-        req_entry             = key_entry;
+        req_op                                             = `DFC_UOP_EX_WRITE;
+        req_addr[`DFC_UPD_EX_TABLE]                        = cur_table;
+        req_addr[`DFC_UPD_EX_WAY+:`DFC_UPD_EX_WAY_W]       = dest_way_reg;
+        req_addr[`DFC_UPD_EX_BUCKET+:`DFC_UPD_EX_BUCKET_W] = cur_bucket;
+        req_vis_we                                         = 2'b11;
+        req_vis_val                                        = shadow_epoch ? 2'b10 : 2'b01;
+        req_entry                                          = key_entry;
       end
       default: begin
       end

@@ -413,6 +413,14 @@
 `define DFC_UPD_RNG_HIGH    16
 `define DFC_UPD_RNG_BOUND_W 16
 `define DFC_UPD_RNG_CLASS   32
+// Update fields: exact address
+`define DFC_UPD_EX_BUCKET   0
+`define DFC_UPD_EX_BUCKET_W 10
+`define DFC_UPD_EX_WAY      13
+`define DFC_UPD_EX_WAY_W    2
+`define DFC_UPD_EX_TABLE    15
+`define DFC_UPD_EX_STASH    0
+`define DFC_UPD_EX_STASH_W  4
 // Update fields: counter read
 `define DFC_UPD_CNT_INDEX   0
 `define DFC_UPD_CNT_INDEX_W 12
