@@ -251,7 +251,10 @@ checkers assert that no port holds two updates and that a ready update is made
 within five cycles.
 
 The report queues hold ``(L + 1) / 3`` reports per port (20 for receive, 11
-for transmit), rounded up to a power of two in storage. A frame that goes past
+for transmit), in FIFOs of 32 and 16 entries. A report can arrive in the
+cycle in which a queue of that many reports gives one up, so the FIFO needs
+more entries than the bound, and a power of two keeps its pointers inside
+the storage. A frame that goes past
 the window has at least three beats, so the ``tlast`` cycles of one port are
 at least three apart. A report is in the queue from *T* + 3 until its header
 reaches the unit, at most *T* + L, because the header is completed before

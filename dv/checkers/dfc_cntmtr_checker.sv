@@ -206,7 +206,7 @@ endmodule
 bind dfc_cntmtr dfc_cntmtr_checker #(
     .BANKS    (BANKS),
     .END_DEPTH(END_DEPTH),
-    .FILL_W   ($clog2(END_DEPTH) + 1)
+    .FILL_W   ($clog2(END_DEPTH + 1) + 1)
 ) u_cntmtr_checker (
     .clk           (clk),
     .rst           (rst),
@@ -231,8 +231,8 @@ bind dfc_cntmtr dfc_cntmtr_checker #(
     .end_valid     (end_valid),
     .end_push      ({u_len_fix.g_port[1].push, u_len_fix.g_port[0].push}),
     .end_pop       ({u_len_fix.g_port[1].pop, u_len_fix.g_port[0].pop}),
-    .end_fill0     (u_len_fix.g_port[0].fill_reg),
-    .end_fill1     (u_len_fix.g_port[1].fill_reg),
+    .end_fill0     (u_len_fix.g_port[0].u_queue.count_reg),
+    .end_fill1     (u_len_fix.g_port[1].u_queue.count_reg),
     .held          ({u_len_fix.g_port[1].held_reg, u_len_fix.g_port[0].held_reg}),
     .held_create   (u_len_fix.create),
     .held_release  (u_len_fix.release_port),

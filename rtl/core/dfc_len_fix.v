@@ -43,11 +43,11 @@ module dfc_len_fix #(
   localparam INDEX_W = $clog2(COUNTERS);
   localparam METER_W = $clog2(METERS);
 
-  // Store a power of two so that the pointers wrap by themselves. DEPTH is
-  // the most a port can hold, which the checker asserts.
-  localparam PTR_W = $clog2(DEPTH);
-  localparam SLOTS = 1 << PTR_W;
-  localparam FILL_W = PTR_W + 1;
+  // A port holds at most DEPTH ends, which the checker asserts, and a queue
+  // of DEPTH ends can take a push in the cycle of a pop. Size the FIFO to the
+  // next power of two above DEPTH, so that it is never full and no pointer
+  // value passes its storage.
+  localparam QUEUE_DEPTH = 1 << $clog2(DEPTH + 1);
 
   // The meter gives a header's color this many cycles after it enters
   localparam COLOR_LAT = `DFC_POST_LAT;
@@ -93,10 +93,7 @@ module dfc_len_fix #(
   genvar port;
   generate
     for (port = 0; port < 2; port = port + 1) begin : g_port
-      reg  [        LEN_W-1:0] queue_reg   [0:SLOTS-1];
-      reg  [        PTR_W-1:0] head_reg;
-      reg  [        PTR_W-1:0] tail_reg;
-      reg  [       FILL_W-1:0] fill_reg;
+      wire                     queue_full;
       wire                     pop;
       wire                     push;
       wire                     end_to_held;
@@ -115,39 +112,25 @@ module dfc_len_fix #(
 
       // Take the oldest end for a header, or hold the header for its end
       assign mine[port] = in_valid && (in_port == port) && !in_ended;
-      assign queue_empty[port] = (fill_reg == {FILL_W{1'b0}});
-      assign queue_head[port] = queue_reg[head_reg];
       assign pop = mine[port] && !queue_empty[port];
       assign create[port] = mine[port] && queue_empty[port];
       assign end_to_held = end_valid_reg[port] && (create[port] || (held_reg && !ended_reg));
       assign push = end_valid_reg[port] && !end_to_held;
 
       // End queue
-      always @(posedge clk) begin
-        if (rst) begin
-          head_reg <= {PTR_W{1'b0}};
-          tail_reg <= {PTR_W{1'b0}};
-          fill_reg <= {FILL_W{1'b0}};
-        end else begin
-          if (push) begin
-            tail_reg <= tail_reg + 1'b1;
-          end
-          if (pop) begin
-            head_reg <= head_reg + 1'b1;
-          end
-          if (push && !pop) begin
-            fill_reg <= fill_reg + 1'b1;
-          end else if (pop && !push) begin
-            fill_reg <= fill_reg - 1'b1;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (push) begin
-          queue_reg[tail_reg] <= end_len_reg[port];
-        end
-      end
+      dfc_update_cpl_fifo #(
+          .DEPTH(QUEUE_DEPTH),
+          .WIDTH(LEN_W)
+      ) u_queue (
+          .clk      (clk),
+          .rst      (rst),
+          .push     (push),
+          .push_data(end_len_reg[port]),
+          .full     (queue_full),
+          .pop      (pop),
+          .empty    (queue_empty[port]),
+          .head_data(queue_head[port])
+      );
 
       // Held update state
       always @(posedge clk) begin

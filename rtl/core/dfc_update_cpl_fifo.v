@@ -19,6 +19,7 @@ module dfc_update_cpl_fifo #(
   localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
   localparam STEP_INDEX = 1;
   localparam [PTR_W-1:0] STEP = STEP_INDEX[PTR_W-1:0];
+  localparam [PTR_W:0] FULL_COUNT = DEPTH[PTR_W:0];
 
   reg [WIDTH-1:0] entry_mem [0:DEPTH-1];
   reg [PTR_W-1:0] rd_reg;
@@ -55,7 +56,7 @@ module dfc_update_cpl_fifo #(
     end
   end
 
-  assign full = (count_reg == DEPTH);
+  assign full = (count_reg == FULL_COUNT);
   assign empty = (count_reg == {(PTR_W + 1) {1'b0}});
   assign head_data = entry_mem[rd_reg];
 
