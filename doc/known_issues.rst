@@ -137,10 +137,10 @@ Weaknesses
   are still local parameters or literals in ``dfc_update_exact``,
   ``dfc_update_mover`` and ``dfc_exact``, because only the LPM, range,
   counter, meter and RSS layouts have been named in ``dfc_defs.vh``.
-* The parser, wcam and ram testbenches print ``TEST PASSED`` without counting
-  the failed assertions of their bound checkers, which keep no failure count.
-  Such a run still fails in ``make test``, because the simulator then ends
-  with an error exit.
+* The wcam testbench prints ``TEST PASSED`` without counting the failed
+  assertions of its bound checkers, which keep no failure count. Such a run
+  still fails in ``make test``, because the simulator then ends with an error
+  exit.
 * The ``slot_pace`` proof of ``dfc_hdr_queue`` needs most of its 100 s limit
   on a loaded machine. It ran out of time once in ``make formal`` at a load
   average above 40 and passed in 87 s when run alone at the same load.

@@ -26,6 +26,8 @@ module dfc_parser_checker (
   localparam int HV_OUTER_L4TYPE = 8 * (`DFC_HV_OUTER + `DFC_L_L4TYPE);
   localparam int HV_INNER_L4TYPE = 8 * (`DFC_HV_INNER + `DFC_L_L4TYPE);
 
+  int                    failures = 0;
+
   // Unpack the fields under check
   logic [     WIN_W-1:0] in_window;
   logic [     WIN_W-1:0] out_window;
@@ -78,112 +80,178 @@ module dfc_parser_checker (
   // Inputs
   input_not_both :
   assert property (@(posedge clk) disable iff (rst) !(in_valid && in_upd))
-  else $error("%m: valid and upd together at the input");
+  else begin
+    failures++;
+    $error("%m: valid and upd together at the input");
+  end
 
   input_meta_known :
   assert property (@(posedge clk) disable iff (rst) in_valid |-> !$isunknown(in_meta))
-  else $error("%m: input meta has X bits");
+  else begin
+    failures++;
+    $error("%m: input meta has X bits");
+  end
 
   input_window_size :
   assert property (@(posedge clk) disable iff (rst) in_valid |-> in_window <= `DFC_WIN_BYTES)
-  else $error("%m: captured byte count %0d past the window", in_window);
+  else begin
+    failures++;
+    $error("%m: captured byte count %0d past the window", in_window);
+  end
 
   // Fixed latency
   valid_latency :
   assert property (@(posedge clk) disable iff (rst) out_valid == valid_line[LAT-1])
-  else $error("%m: out_valid is not in_valid delayed by %0d cycles", LAT);
+  else begin
+    failures++;
+    $error("%m: out_valid is not in_valid delayed by %0d cycles", LAT);
+  end
 
   upd_latency :
   assert property (@(posedge clk) disable iff (rst) out_upd == upd_line[LAT-1])
-  else $error("%m: out_upd is not in_upd delayed by %0d cycles", LAT);
+  else begin
+    failures++;
+    $error("%m: out_upd is not in_upd delayed by %0d cycles", LAT);
+  end
 
   meta_passes :
   assert property (@(posedge clk) disable iff (rst)
       out_valid |-> out_meta[`DFC_META_LEN-1:0] == meta_line[LAT-1])
-  else $error("%m: meta fields changed on the way through");
+  else begin
+    failures++;
+    $error("%m: meta fields changed on the way through");
+  end
 
   // Outputs known
   hv_known :
   assert property (@(posedge clk) disable iff (rst) out_valid |-> !$isunknown(out_hv))
-  else $error("%m: header vector has X bits");
+  else begin
+    failures++;
+    $error("%m: header vector has X bits");
+  end
 
   meta_known :
   assert property (@(posedge clk) disable iff (rst) out_valid |-> !$isunknown(out_meta))
-  else $error("%m: output meta has X bits");
+  else begin
+    failures++;
+    $error("%m: output meta has X bits");
+  end
 
   // Length and flags agree with meta
   frame_length_matches :
   assert property (@(posedge clk) disable iff (rst) out_valid |-> frame_length == 16'(out_length))
-  else $error("%m: frame length %0d differs from meta length %0d", frame_length, out_length);
+  else begin
+    failures++;
+    $error("%m: frame length %0d differs from meta length %0d", frame_length, out_length);
+  end
 
   ended_length :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && out_ended |-> out_length == LEN_W'(out_window) && !out_estimated)
-  else $error("%m: an ended frame is not given its captured length");
+  else begin
+    failures++;
+    $error("%m: an ended frame is not given its captured length");
+  end
 
   estimate_value :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && out_estimated |-> out_length == LEN_W'(`DFC_WIN_BYTES))
-  else $error("%m: an estimated length is not the window size");
+  else begin
+    failures++;
+    $error("%m: an estimated length is not the window size");
+  end
 
   len_est_flag :
   assert property (@(posedge clk) disable iff (rst)
       out_valid |-> pflags[`DFC_PF_LEN_EST] == out_estimated)
-  else $error("%m: len_est flag differs from meta");
+  else begin
+    failures++;
+    $error("%m: len_est flag differs from meta");
+  end
 
   frame_err_flag :
   assert property (@(posedge clk) disable iff (rst)
       out_valid |-> pflags[`DFC_PF_FRAME_ERR] == out_meta[`DFC_META_FRAME_ERR])
-  else $error("%m: frame_err flag differs from meta");
+  else begin
+    failures++;
+    $error("%m: frame_err flag differs from meta");
+  end
 
   // Tunnel fields
   tunnel_type_matches_flag :
   assert property (@(posedge clk) disable iff (rst)
       out_valid |-> pflags[`DFC_PF_TUNNEL] == (tunnel_type != `DFC_TUN_NONE))
-  else $error("%m: tunnel flag and tunnel type %0d disagree", tunnel_type);
+  else begin
+    failures++;
+    $error("%m: tunnel flag and tunnel type %0d disagree", tunnel_type);
+  end
 
   tunnel_type_known :
   assert property (@(posedge clk) disable iff (rst) out_valid |-> tunnel_type <= `DFC_TUN_GTPU)
-  else $error("%m: unknown tunnel type %0d", tunnel_type);
+  else begin
+    failures++;
+    $error("%m: unknown tunnel type %0d", tunnel_type);
+  end
 
   no_tunnel_no_inner :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && !pflags[`DFC_PF_TUNNEL] |-> inner_block == '0 && tunnel_id == '0)
-  else $error("%m: inner or tunnel fields set without a tunnel");
+  else begin
+    failures++;
+    $error("%m: inner or tunnel fields set without a tunnel");
+  end
 
   // Layer flags nest
   inner_needs_tunnel :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && (pflags[`DFC_PF_INNER_L2] || pflags[`DFC_PF_INNER_L3]) |->
           pflags[`DFC_PF_TUNNEL])
-  else $error("%m: inner layer flag without a tunnel");
+  else begin
+    failures++;
+    $error("%m: inner layer flag without a tunnel");
+  end
 
   inner_l4_needs_l3 :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && pflags[`DFC_PF_INNER_L4] |-> pflags[`DFC_PF_INNER_L3])
-  else $error("%m: inner L4 flag without inner L3");
+  else begin
+    failures++;
+    $error("%m: inner L4 flag without inner L3");
+  end
 
   outer_l4_needs_l3 :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && pflags[`DFC_PF_OUTER_L4] |-> pflags[`DFC_PF_OUTER_L3])
-  else $error("%m: outer L4 flag without outer L3");
+  else begin
+    failures++;
+    $error("%m: outer L4 flag without outer L3");
+  end
 
   tunnel_needs_outer_l3 :
   assert property (@(posedge clk) disable iff (rst)
       out_valid && pflags[`DFC_PF_TUNNEL] |-> pflags[`DFC_PF_OUTER_L3])
-  else $error("%m: tunnel without an outer L3 header");
+  else begin
+    failures++;
+    $error("%m: tunnel without an outer L3 header");
+  end
 
   l4_type_known :
   assert property (@(posedge clk) disable iff (rst)
       out_valid |-> out_hv[HV_OUTER_L4TYPE+:8] <= `DFC_L4_OTHER &&
           out_hv[HV_INNER_L4TYPE+:8] <= `DFC_L4_OTHER)
-  else $error("%m: unknown L4 type");
+  else begin
+    failures++;
+    $error("%m: unknown L4 type");
+  end
 
   // Unused bytes stay clear
   spare_bytes_clear :
   assert property (@(posedge clk) disable iff (rst)
       out_valid |-> tunnel_pad == '0 && tail_pad == '0 && pflags[15:9] == '0)
-  else $error("%m: spare header vector bits are not 0");
+  else begin
+    failures++;
+    $error("%m: spare header vector bits are not 0");
+  end
 
   // Coverage
   cover_parse_error :

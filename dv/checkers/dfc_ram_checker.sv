@@ -16,6 +16,8 @@ module dfc_ram_checker #(
   localparam int FLOP_MAX_BITS = 4096;
   localparam bit MACRO_MAPPED = (DEPTH * WIDTH > FLOP_MAX_BITS);
 
+  int   failures = 0;
+
   // Users' enables are arbitrary before the first clock edge has reset them,
   // so the checks start at the second edge.
   logic started = 1'b0;
@@ -24,32 +26,50 @@ module dfc_ram_checker #(
   // Addresses
   read_addr_known :
   assert property (@(posedge clk) started && read_en |-> !$isunknown(read_addr))
-  else $error("%m: read address is X");
+  else begin
+    failures++;
+    $error("%m: read address is X");
+  end
 
   write_addr_known :
   assert property (@(posedge clk) started && write_en |-> !$isunknown(write_addr))
-  else $error("%m: write address is X");
+  else begin
+    failures++;
+    $error("%m: write address is X");
+  end
 
   read_addr_in_range :
   assert property (@(posedge clk) started && read_en && !$isunknown(read_addr) |-> read_addr < DEPTH)
-  else $error("%m: read address %0d past depth %0d at %0t", read_addr, DEPTH, $time);
+  else begin
+    failures++;
+    $error("%m: read address %0d past depth %0d at %0t", read_addr, DEPTH, $time);
+  end
 
   write_addr_in_range :
   assert property (@(posedge clk) started && write_en && !$isunknown(write_addr) |-> write_addr < DEPTH)
-  else $error("%m: write address %0d past depth %0d", write_addr, DEPTH);
+  else begin
+    failures++;
+    $error("%m: write address %0d past depth %0d", write_addr, DEPTH);
+  end
 
   // Macros have no write mask
   if (MACRO_MAPPED) begin : g_macro_rules
     full_write_mask :
     assert property (@(posedge clk) started && write_en |-> &write_mask)
-    else $error("%m: partial write mask on a macro-mapped RAM");
+    else begin
+      failures++;
+      $error("%m: partial write mask on a macro-mapped RAM");
+    end
   end
 
   // Same-word read and write on two ports
   if (TWO_PORT) begin : g_two_port_rules
     no_read_write_collision :
     assert property (@(posedge clk) started |-> !(read_en && write_en && read_addr == write_addr))
-    else $error("%m: read and write of address %0d in one cycle", read_addr);
+    else begin
+      failures++;
+      $error("%m: read and write of address %0d in one cycle", read_addr);
+    end
   end
 
 endmodule

@@ -365,7 +365,8 @@ module tb_parser;
 
     $display("tb_parser: %0d headers and %0d update markers checked, %0d errors", checked,
              updates_checked, errors);
-    if (errors == 0 && checked > 0) $display("TEST PASSED");
+    $display("tb_parser: %0d assertion failures in the checker", u_dut.u_parser_checker.failures);
+    if (errors == 0 && u_dut.u_parser_checker.failures == 0 && checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

@@ -9,7 +9,8 @@ module tb_ram_sp_port #(
     input  logic clk,
     output logic done,
     output int   errors,
-    output int   reads
+    output int   reads,
+    output int   checker_failures
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
@@ -34,6 +35,8 @@ module tb_ram_sp_port #(
       .wmask(wmask),
       .rdata(rdata)
   );
+
+  assign checker_failures = u_dut.u_ram_checker.failures;
 
   // Reference contents and which bits of them were written
   logic [WIDTH-1:0] model[DEPTH];
@@ -141,7 +144,8 @@ module tb_ram_1r1w_port #(
     input  logic clk,
     output logic done,
     output int   errors,
-    output int   reads
+    output int   reads,
+    output int   checker_failures
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
@@ -165,6 +169,8 @@ module tb_ram_1r1w_port #(
       .waddr(waddr),
       .wdata(wdata)
   );
+
+  assign checker_failures = u_dut.u_ram_checker.failures;
 
   logic [WIDTH-1:0] model[DEPTH];
   bit known[DEPTH];
@@ -273,6 +279,8 @@ module tb_ram;
   int sp_reads[SP_PORTS];
   int tp_errors[TP_PORTS];
   int tp_reads[TP_PORTS];
+  int sp_failures[SP_PORTS];
+  int tp_failures[TP_PORTS];
   int cycles;
 
   initial clk = 1'b0;
@@ -287,7 +295,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[0]),
       .errors(sp_errors[0]),
-      .reads(sp_reads[0])
+      .reads(sp_reads[0]),
+      .checker_failures(sp_failures[0])
   );
   tb_ram_sp_port #(
       .DEPTH(64),
@@ -297,7 +306,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[1]),
       .errors(sp_errors[1]),
-      .reads(sp_reads[1])
+      .reads(sp_reads[1]),
+      .checker_failures(sp_failures[1])
   );
 
   // Single-port, wide macros
@@ -309,7 +319,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[2]),
       .errors(sp_errors[2]),
-      .reads(sp_reads[2])
+      .reads(sp_reads[2]),
+      .checker_failures(sp_failures[2])
   );
   tb_ram_sp_port #(
       .DEPTH(512),
@@ -319,7 +330,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[3]),
       .errors(sp_errors[3]),
-      .reads(sp_reads[3])
+      .reads(sp_reads[3]),
+      .checker_failures(sp_failures[3])
   );
   tb_ram_sp_port #(
       .DEPTH(288),
@@ -329,7 +341,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[4]),
       .errors(sp_errors[4]),
-      .reads(sp_reads[4])
+      .reads(sp_reads[4]),
+      .checker_failures(sp_failures[4])
   );
   tb_ram_sp_port #(
       .DEPTH(160),
@@ -339,7 +352,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[5]),
       .errors(sp_errors[5]),
-      .reads(sp_reads[5])
+      .reads(sp_reads[5]),
+      .checker_failures(sp_failures[5])
   );
 
   // Single-port, shallower than one macro
@@ -351,7 +365,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[8]),
       .errors(sp_errors[8]),
-      .reads(sp_reads[8])
+      .reads(sp_reads[8]),
+      .checker_failures(sp_failures[8])
   );
 
   // Single-port, narrow macros
@@ -363,7 +378,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[6]),
       .errors(sp_errors[6]),
-      .reads(sp_reads[6])
+      .reads(sp_reads[6]),
+      .checker_failures(sp_failures[6])
   );
   tb_ram_sp_port #(
       .DEPTH(1024),
@@ -373,7 +389,8 @@ module tb_ram;
       .clk(clk),
       .done(sp_done[7]),
       .errors(sp_errors[7]),
-      .reads(sp_reads[7])
+      .reads(sp_reads[7]),
+      .checker_failures(sp_failures[7])
   );
 
   // Two-port, flops
@@ -385,7 +402,8 @@ module tb_ram;
       .clk(clk),
       .done(tp_done[0]),
       .errors(tp_errors[0]),
-      .reads(tp_reads[0])
+      .reads(tp_reads[0]),
+      .checker_failures(tp_failures[0])
   );
   tb_ram_1r1w_port #(
       .DEPTH(64),
@@ -395,7 +413,8 @@ module tb_ram;
       .clk(clk),
       .done(tp_done[1]),
       .errors(tp_errors[1]),
-      .reads(tp_reads[1])
+      .reads(tp_reads[1]),
+      .checker_failures(tp_failures[1])
   );
 
   // Two-port, macros
@@ -407,7 +426,8 @@ module tb_ram;
       .clk(clk),
       .done(tp_done[2]),
       .errors(tp_errors[2]),
-      .reads(tp_reads[2])
+      .reads(tp_reads[2]),
+      .checker_failures(tp_failures[2])
   );
   tb_ram_1r1w_port #(
       .DEPTH(200),
@@ -417,7 +437,8 @@ module tb_ram;
       .clk(clk),
       .done(tp_done[3]),
       .errors(tp_errors[3]),
-      .reads(tp_reads[3])
+      .reads(tp_reads[3]),
+      .checker_failures(tp_failures[3])
   );
   tb_ram_1r1w_port #(
       .DEPTH(130),
@@ -427,7 +448,8 @@ module tb_ram;
       .clk(clk),
       .done(tp_done[4]),
       .errors(tp_errors[4]),
-      .reads(tp_reads[4])
+      .reads(tp_reads[4]),
+      .checker_failures(tp_failures[4])
   );
 
   // Two-port, shallower than one macro
@@ -439,7 +461,8 @@ module tb_ram;
       .clk(clk),
       .done(tp_done[5]),
       .errors(tp_errors[5]),
-      .reads(tp_reads[5])
+      .reads(tp_reads[5]),
+      .checker_failures(tp_failures[5])
   );
 
   // Watchdog
@@ -460,20 +483,25 @@ module tb_ram;
   initial begin
     int errors;
     int reads;
+    int failures;
     $display("tb_ram: %0d single-port and %0d two-port wrappers", SP_PORTS, TP_PORTS);
     wait (&sp_done && &tp_done);
-    errors = 0;
-    reads  = 0;
+    errors   = 0;
+    reads    = 0;
+    failures = 0;
     foreach (sp_errors[i]) begin
       errors += sp_errors[i];
       reads += sp_reads[i];
+      failures += sp_failures[i];
     end
     foreach (tp_errors[i]) begin
       errors += tp_errors[i];
       reads += tp_reads[i];
+      failures += tp_failures[i];
     end
     $display("tb_ram: %0d reads checked, %0d errors, %0d cycles", reads, errors, cycles);
-    if (errors == 0 && reads > 0) $display("TEST PASSED");
+    $display("tb_ram: %0d assertion failures in the checkers", failures);
+    if (errors == 0 && failures == 0 && reads > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
