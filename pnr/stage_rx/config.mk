@@ -17,6 +17,12 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.60
 
+# Place by wirelength alone and repair timing after placement. The timing and
+# routability passes of global placement took 39 minutes on this level, and the
+# standard cells fill a small part of the rows between the macros.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+
 # Reach the segment columns from M7 and the SRAM macros from M5
 export PDN_TCL = $(DFC_PNR_DIR)/pdn_blocks.tcl
 
