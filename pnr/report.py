@@ -2,6 +2,7 @@
 """Layout summary table"""
 
 import argparse
+import json
 import sys
 from pathlib import Path
 
@@ -61,6 +62,62 @@ def failures(summary):
     return found
 
 
+# Flow steps that write metrics, in order, with the prefix of their keys
+STEPS = [
+    ("2_1_floorplan", "floorplan"),
+    ("3_3_place_gp", "globalplace"),
+    ("3_4_place_resized", "placeopt"),
+    ("3_5_place_dp", "detailedplace"),
+    ("4_1_cts", "cts"),
+    ("5_1_grt", "globalroute"),
+    ("6_report", "finish"),
+]
+
+STEP_FIELDS = [
+    ("design__instance__count__stdcell", int, "Cells"),
+    ("design__instance__count__macros", int, "Macros"),
+    ("design__instance__area__stdcell", float, "Cell area (um2)"),
+    ("design__instance__utilization", float, "Util. with macros (%)"),
+    ("timing__setup__ws", float, "Setup WNS (ps)"),
+    ("timing__setup__tns", float, "Setup TNS (ps)"),
+    ("timing__hold__ws", float, "Hold WNS (ps)"),
+    ("power__total", float, "Power (mW)"),
+]
+
+
+def furthest_step(logs):
+    """Last step with metrics, and the last step that wrote a log"""
+    reached = None
+    for step, prefix in STEPS:
+        path = logs / f"{step}.json"
+        if path.is_file():
+            reached = (step, prefix, path)
+    started = sorted(path.stem for path in logs.glob("[0-9]_*.log"))
+    return reached, started[-1] if started else None
+
+
+def read_step(step, prefix, path):
+    metrics = json.loads(path.read_text())
+    row = [step]
+    for key, kind, _ in STEP_FIELDS:
+        name = f"{prefix}__{key}"
+        if name not in metrics:
+            raise ValueError(f"{path}: no {name}")
+        value = kind(metrics[name])
+        if key == "design__instance__utilization":
+            value *= 100
+        if key == "power__total":
+            value *= 1000
+        row.append(f"{value:,.1f}" if kind is float else f"{value:,}")
+    return row
+
+
+def print_table(header, rows):
+    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
+
+
 def cell(key, value):
     if key == "power_wc_w":
         return f"{value * 1000:.1f}"
@@ -81,6 +138,7 @@ def main():
 
     columns = [(key, title) for key, _, title in FIELDS if title]
     rows = []
+    partial = []
     status = 0
     for level in args.levels:
         path = args.work / "reports" / args.platform / level / args.variant / "level_summary.rpt"
@@ -88,6 +146,17 @@ def main():
         if not path.is_file():
             print(f"report: {level} has no summary, so it did not finish")
             status = 1
+            logs = args.work / "logs" / args.platform / level / args.variant
+            reached, started = furthest_step(logs)
+            if started:
+                print(f"report: {level} last started {started}")
+            if reached:
+                step, prefix, step_path = reached
+                print(f"report: reading {step_path}")
+                try:
+                    partial.append([level] + read_step(step, prefix, step_path))
+                except ValueError as error:
+                    print(f"report: {error}")
             continue
         try:
             summary = read_summary(path)
@@ -103,9 +172,10 @@ def main():
                     ["fail" if failed else "pass"])
 
     header = ["Level"] + [title for _, title in columns] + ["Result"]
-    widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
-    for row in [header] + rows:
-        print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
+    print_table(header, rows)
+    if partial:
+        print("report: levels that did not finish, at the last step with metrics")
+        print_table(["Level", "Step"] + [title for _, _, title in STEP_FIELDS], partial)
     if status:
         print("report: layout FAILED")
     else:
