@@ -15,10 +15,12 @@ platform=asap7
 variant=base
 
 # Levels in build order, each with its top module and the levels it places
-levels_all="segment stage_rx stage_tx"
-declare -A design=([segment]=dfc_wcam_segment [stage_rx]=dfc_stage [stage_tx]=dfc_stage)
-declare -A below=([segment]="" [stage_rx]="segment" [stage_tx]="segment")
-declare -A sdc=([segment]=segment/segment.sdc [stage_rx]=stage_rx/stage.sdc [stage_tx]=stage_rx/stage.sdc)
+levels_all="segment stage_rx stage_tx core_tx"
+declare -A design=([segment]=dfc_wcam_segment [stage_rx]=dfc_stage [stage_tx]=dfc_stage
+  [core_tx]=dfc_core)
+declare -A below=([segment]="" [stage_rx]="segment" [stage_tx]="segment" [core_tx]="stage_tx")
+declare -A sdc=([segment]=pnr/segment/segment.sdc [stage_rx]=pnr/stage_rx/stage.sdc
+  [stage_tx]=pnr/stage_rx/stage.sdc [core_tx]=syn/dfc_top.sdc)
 levels=${*:-$levels_all}
 
 : "${OPENROAD_EXE:?the router is not set}"
@@ -64,7 +66,7 @@ for level in $levels; do
   else
     echo "pnr: synthesizing $level"
     (cd "$root" && SYNTH_BOXES="$boxes" SYNTH_LIBS="$libs" make --no-print-directory synth \
-      TOP="$top" TOP_F="pnr/$level/files.f" SDC="pnr/${sdc[$level]}" \
+      TOP="$top" TOP_F="pnr/$level/files.f" SDC="${sdc[$level]}" \
       SYNTH_DIR="$netlists/$level" JOBS=4)
   fi
 
