@@ -83,12 +83,25 @@ exact_path8       On both instances, an insert whose displacement path is
                   last move. Then an insert that would need a ninth move goes to
                   the stash, the stash fills, and one more insert is refused
                   with every earlier flow still hitting with its own action.
+exact_paths       On both instances, inserts whose displacement paths are
+                  exactly five, six and seven moves, each held to a plan made
+                  from the search order of the specification. While each insert
+                  runs, one moved flow is looked up alone in every slot of port
+                  0, and the others and the new key in every slot of port 1.
+                  Deletes then report each moved flow's new place.
+                  ``+moves=N`` runs one length.
 exact_fill        Seeded random flows to 95% of an instance's exact places
                   (transmit in the suite, ``+inst=rx`` for receive) with no
                   refusal and the stash never over 16, and flows looked up on
                   every slot while the mover displaces them.
 stash_retry       Stash full, refusal, delete, refusal again before the commit,
                   commit and a successful retry.
+stash_stages      Keys that share both buckets in every stage, inserted with the
+                  stages interleaved until every stash is full (64 entries in
+                  the receive instance), then refusals, deletes of stash
+                  entries and ways that differ by stage, retries before and
+                  after the commit and the move back, with ``STASH_USED`` and
+                  ``EX_REFUSED`` read after each step under traffic.
 jumps             A rule set that reaches every stage through jumps and defaults.
 seg_replace       A rule replaced at its own priority by writing a spare segment
                   and swapping it in with one commit, under traffic.
@@ -123,6 +136,10 @@ length_overdrive  Runs of one-beat frames that fill the header queues, each
                   headers that owe an end report wait behind a full queue.
 random_policy     A random policy and random commands under line-rate traffic on
                   both ports of both instances, described below.
+proto_v6_vxlan    TCP inside IPv6 VXLAN over IPv6, whose inner TCP header ends
+                  past the window, beside frames that differ in one point
+                  (an outer IPv4 header, UDP or ICMPv6 inside, an outer VLAN
+                  tag), with exact flows, rules and RSS over the inner tuple.
 ================  ===============================================================
 
 Random policy
@@ -187,7 +204,7 @@ Bins               Counted when
 =================  ==============================================================
 corner.*           A header's timestamp equals a commit's time; a flow is looked
                    up in every slot of its port while the mover displaces it
-                   (``exact_fill``); 64 results in a row on one counter set and
+                   (``exact_fill``, ``exact_paths``); 64 results in a row on one counter set and
                    one meter; IPv6 extension headers push L4 past the window; an
                    insert refused with STASH_FULL succeeds after a delete.
 proto.*            A header parses without error, by outer L3, tunnel, inner L3
