@@ -530,13 +530,12 @@ module tb_core;
     end
   endtask
 
-  // One NOP command and its completion
-  task automatic nop_command(int inst, logic [15:0] tag);
-    logic [255:0] beat;
-    beat = '0;
-    beat[7:0] = `DFC_OP_NOP;
+  // Send a command of one beat and check that it completes OK
+  task automatic single_beat_command(int inst, logic [7:0] opcode, logic [255:0] beat);
+    logic [15:0] tag;
+    beat[7:0] = opcode;
     beat[15:8] = 8'd1;
-    beat[31:16] = tag;
+    tag = beat[31:16];
     @(negedge clk);
     cmd_data[inst]  = beat;
     cmd_last[inst]  = 1'b1;
@@ -547,15 +546,23 @@ module tb_core;
     cmd_last[inst]  = 1'b0;
     cpl_ready[inst] = 1'b1;
     while (!cpl_valid[inst]) @(negedge clk);
-    if (cpl_data[inst][7:0] !== `DFC_OP_NOP || cpl_data[inst][15:8] !== `DFC_ST_OK ||
+    if (cpl_data[inst][7:0] !== opcode || cpl_data[inst][15:8] !== `DFC_ST_OK ||
         cpl_data[inst][31:16] !== tag || cpl_data[inst][255:192] !== '0) begin
       failures++;
-      $error("%s: NOP completion %h", NAME[inst], cpl_data[inst][63:0]);
+      $error("%s: completion %h of opcode %h", NAME[inst], cpl_data[inst][63:0], opcode);
     end else begin
-      $display("%s: NOP tag %h completed OK", NAME[inst], tag);
+      $display("%s: opcode %h tag %h completed OK at time %0d", NAME[inst], opcode, tag, time_ns);
     end
     @(negedge clk);
     cpl_ready[inst] = 1'b0;
+  endtask
+
+  // NOP
+  task automatic nop_command(int inst, logic [15:0] tag);
+    logic [255:0] beat;
+    beat = '0;
+    beat[31:16] = tag;
+    single_beat_command(inst, `DFC_OP_NOP, beat);
   endtask
 
   // DEFAULT of one group, answered once written
@@ -563,58 +570,21 @@ module tb_core;
                                  logic [95:0] action);
     logic [255:0] beat;
     beat = '0;
-    beat[7:0] = `DFC_OP_DEFAULT;
-    beat[15:8] = 8'd1;
     beat[31:16] = tag;
     beat[33:32] = stage;
     beat[67:64] = group;
     beat[191:96] = action;
-    @(negedge clk);
-    cmd_data[inst]  = beat;
-    cmd_last[inst]  = 1'b1;
-    cmd_valid[inst] = 1'b1;
-    do @(posedge clk); while (!cmd_ready[inst]);
-    @(negedge clk);
-    cmd_valid[inst] = 1'b0;
-    cmd_last[inst]  = 1'b0;
-    cpl_ready[inst] = 1'b1;
-    while (!cpl_valid[inst]) @(negedge clk);
-    if (cpl_data[inst][7:0] !== `DFC_OP_DEFAULT || cpl_data[inst][15:8] !== `DFC_ST_OK ||
-        cpl_data[inst][31:16] !== tag) begin
-      failures++;
-      $error("%s: DEFAULT completion %h", NAME[inst], cpl_data[inst][63:0]);
-    end
-    @(negedge clk);
-    cpl_ready[inst] = 1'b0;
+    single_beat_command(inst, `DFC_OP_DEFAULT, beat);
   endtask
 
   // COMMIT with time T, answered once the switch is done
   task automatic commit_command(int inst, logic [15:0] tag, logic [63:0] switch_time);
     logic [255:0] beat;
     beat = '0;
-    beat[7:0] = `DFC_OP_COMMIT;
-    beat[15:8] = 8'd1;
     beat[31:16] = tag;
     beat[127:64] = switch_time;
-    @(negedge clk);
-    cmd_data[inst]  = beat;
-    cmd_last[inst]  = 1'b1;
-    cmd_valid[inst] = 1'b1;
-    do @(posedge clk); while (!cmd_ready[inst]);
-    @(negedge clk);
-    cmd_valid[inst] = 1'b0;
-    cmd_last[inst]  = 1'b0;
-    cpl_ready[inst] = 1'b1;
-    while (!cpl_valid[inst]) @(negedge clk);
-    if (cpl_data[inst][7:0] !== `DFC_OP_COMMIT || cpl_data[inst][15:8] !== `DFC_ST_OK ||
-        cpl_data[inst][31:16] !== tag) begin
-      failures++;
-      $error("%s: COMMIT completion %h", NAME[inst], cpl_data[inst][63:0]);
-    end else begin
-      $display("%s: COMMIT at %0d completed OK at time %0d", NAME[inst], switch_time, time_ns);
-    end
-    @(negedge clk);
-    cpl_ready[inst] = 1'b0;
+    $display("%s: COMMIT tag %h at time %0d", NAME[inst], tag, switch_time);
+    single_beat_command(inst, `DFC_OP_COMMIT, beat);
   endtask
 
   // Return just before the cycle whose time is WHEN
