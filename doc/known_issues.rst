@@ -141,9 +141,6 @@ Weaknesses
   assertions of its bound checkers, which keep no failure count. Such a run
   still fails in ``make test``, because the simulator then ends with an error
   exit.
-* The ``slot_pace`` proof of ``dfc_hdr_queue`` needs most of its 100 s limit
-  on a loaded machine. It ran out of time once in ``make formal`` at a load
-  average above 40 and passed in 87 s when run alone at the same load.
 * The frame end report queues are sized from the slot arithmetic (20 reports
   per receive port, 11 per transmit port) and the counter checker asserts
   that bound. ``length_overdrive`` drives every port with back-to-back
@@ -187,9 +184,11 @@ Weaknesses
   deletes of ``random_policy`` do not make room for later inserts.
 * ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
   bins count the sum and not one stage's stash.
-* The ``dfc_exact`` proof takes about 70 s of processor time, most of its
-  100 s limit. It ran out of time once in ``make formal`` at a load average
-  above 40.
+* The ``dfc_exact`` proof takes about 30 s of processor time. On the shared
+  machine at a load average near 50 one run took 118 s of wall-clock time,
+  over its 100 s limit, so ``make formal`` can still run out of time where
+  other jobs hold the cores. Pinned to two cores at a load average near 38 it
+  took 36 s.
 * The exact table proof replaces its RAM reads and both hashes with free
   values, and the wildcard proof its stride tiles, so neither checks what the
   RAMs store or where a key hashes. The unit tests cover those.

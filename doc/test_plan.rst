@@ -230,19 +230,30 @@ proof. Each proof has one harness and one ``.sby`` file in ``dv/formal/``, and
 the solver works in ``build/formal/``. Every harness starts from reset, drives
 the unit from free inputs and may assert reset again in any cycle. The proofs
 are k-induction proofs with k = 4 unless another k or a bounded proof is given
-below, and each is given 100 s. A proof that fails, is left undecided or runs
-out of time fails the target. Each property is also written as a concurrent
-assertion in the unit's bound checker (the SVA twin), so it is checked in the
-simulation tests as well.
+below, and each is given 100 s of wall-clock time. A proof that fails, is
+left undecided or runs out of time fails the target. Each property is also
+written as a concurrent assertion in the unit's bound checker (the SVA twin),
+so it is checked in the simulation tests as well.
+
+``make formal`` starts one proof per two cores (at most four at once),
+because an induction proof runs its base case and its induction step as two
+processes. Each line gives the proof's wall-clock and processor time. Run as
+``taskset -c 6,7 make formal`` on two cores of the shared machine at a load
+average near 38, the 14 proofs took 2 minutes 33 seconds in all and 113 s of
+processor time. The longest were ``dfc_meter`` (37.5 s, 25.1 s of processor
+time) and ``dfc_exact`` (36.3 s, 30.3 s).
 
 The header queue is proved twice. In ``any_pop`` the port's slot may come in
 any cycle. In ``slot_pace`` the port is given a slot at least once in every
 three cycles, as the slot schedule guarantees, and a waiting header must then
-leave within 12 cycles of its push. The completion FIFO is proved at the size
-that the update engine instantiates (task ``depth4``, 4 entries of 192 bits)
-and at a depth that is not a power of two (task ``depth3``), under a free
-``m_cpl_tready``, with pushes only when it is not full. The ingress proof
-leaves the taps, the time bus and the commit inputs free.
+leave within 12 cycles of its push. Order and contents are checked in
+``any_pop`` only, because paced slots are one case of free ones, so the
+``slot_pace`` proof does not carry the stored headers. The completion FIFO is
+proved at the size that the update engine instantiates (task ``depth4``, 4
+entries of 192 bits) and at a depth that is not a power of two (task
+``depth3``), under a free ``m_cpl_tready``, with pushes only when it is not
+full. The ingress proof leaves the taps, the time bus and the commit inputs
+free.
 
 Order, loss and duplication are proved by following one accepted entry,
 chosen freely by the solver. The harness counts the entries ahead of it and
@@ -256,7 +267,7 @@ stride tiles are replaced by free read data, so every match vector and every
 update is covered, and the proof checks both encode levels against the
 vectors that reach them.
 
-The exact table is proved with four buckets per table, with k = 2. Its RAM
+The exact table is proved with four buckets per table, with k = 1. Its RAM
 reads and both hashes are replaced by free values, so the proof covers every
 bucket content and every pair of buckets, and the stash keeps its real
 registers. Headers and update markers come in separate cycles, as the slot
@@ -264,7 +275,9 @@ schedule gives them. The harness compares the key of each lookup with every
 way read and every stash entry, keeps those visible in the header's epoch,
 and checks the result against them five cycles later. Invariants tie the
 harness's stages to the unit's stage 3 to 6 registers so that induction
-closes.
+closes. They and the properties are checked in the cycle that they describe,
+not at the clock edge, because the proof flow registers a clocked check and
+the extra induction step took about 50 s of processor time instead of 30 s.
 
 The commit epoch is proved on the ingress ports by bounded model checking to
 a depth of 10 cycles from reset. The time bus never goes back, and a commit
@@ -293,7 +306,7 @@ come in separate cycles, as the slots give them.
 Proof                  Property                                    SVA twin
 =====================  ==========================================  =========================
 dfc_hdr_queue          A followed header leaves in order, with     ``queue_order``
-                       its contents (``hq_order``)
+(``any_pop``)          its contents (``hq_order``)
 dfc_hdr_queue          A push is refused only when four headers    ``queue_refused_when_full``
                        wait and none leaves
                        (``hq_refused_when_full``)

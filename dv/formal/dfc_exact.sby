@@ -2,7 +2,7 @@
 
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc bitwuzla

@@ -161,8 +161,11 @@ module dfc_exact_formal #(
     return result;
   endfunction
 
-  // Tie the harness stages to the unit's stages so that induction closes
-  always @(posedge clk) begin
+  // Tie the harness stages to the unit's stages so that induction closes.
+  // These and the properties below are checked in the cycle that they describe,
+  // because a clocked check is registered by the proof flow and needs one more
+  // induction step, which more than doubles the solver time.
+  always @(*) begin
     if (!rst) begin
       ex_inv_slots : assert (!(u_exact.s3_lookup_reg && (|u_exact.s3_op_reg)));
       ex_inv_lookup : assert (lookup_reg == {u_exact.s4_lookup_reg, u_exact.s3_lookup_reg});
@@ -183,7 +186,7 @@ module dfc_exact_formal #(
   genvar entry;
   generate
     for (entry = 0; entry < STASH; entry = entry + 1) begin : g_entry
-      always @(posedge clk) begin
+      always @(*) begin
         if (!rst) begin
           ex_inv_stash_compare :
           assert (!lookup_reg[2] ||
@@ -195,7 +198,7 @@ module dfc_exact_formal #(
   endgenerate
 
   // Hit select properties
-  always @(posedge clk) begin
+  always @(*) begin
     if (!rst) begin
       ex_hit_visible : assert (ex_hit == any_reg[5]);
       ex_action_first_visible : assert (!ex_hit || (ex_action == first_action_reg[5]));

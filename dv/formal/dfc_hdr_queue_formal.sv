@@ -131,10 +131,17 @@ module dfc_hdr_queue_formal #(
     end
   end
 
-  // Order, loss and duplication of the followed header
+  // Place of the followed header
   always @(posedge clk) begin
     if (!rst && watching_reg) begin
       hq_watched_waits : assert (COUNT_W'(ahead_reg) < held_reg);
+    end
+  end
+
+  // Check order and contents with free slots only, because paced slots are one
+  // case of them. Without the stored headers the wait bound proves in seconds.
+  always @(posedge clk) begin
+    if (!SLOT_PACE && !rst && watching_reg) begin
       hq_watched_stored :
       assert ((u_queue.data_reg[watched_place] == saved_data_reg) &&
               (u_queue.meta_reg[watched_place] == saved_meta_reg));

@@ -47,14 +47,30 @@ def read_kind(path, task):
 
 
 def run_proof(sby, path, task, build, timeout):
-    """Run one proof. Returns its status word and run time."""
+    """Run one proof. Returns its status word, run time and processor time."""
     begin = time.monotonic()
-    status = check_proof(sby, path, task, build, timeout)
-    return status, time.monotonic() - begin
+    status, processor = check_proof(sby, path, task, build, timeout)
+    return status, time.monotonic() - begin, processor
+
+
+def wait_proof(process, timeout):
+    """Wait for sby within the time limit. Returns its processor time, or None on a time-out."""
+    deadline = time.monotonic() + timeout
+    while True:
+        # Reap sby here so that its rusage holds every solver it waited for
+        pid, _, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = 0
+            return usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+        time.sleep(0.2)
 
 
 def check_proof(sby, path, task, build, timeout):
-    """Run one proof. Returns its status word."""
+    """Run one proof. Returns its status word and processor time."""
     name = path.stem + (f"_{task}" if task else "")
     work = build / name
     command = [sby, "-f", "-d", str(work), str(path.relative_to(ROOT))]
@@ -65,17 +81,14 @@ def check_proof(sby, path, task, build, timeout):
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "TIMEOUT"
+        processor = wait_proof(process, timeout)
+    if processor is None:
+        return "TIMEOUT", 0.0
     status = work / "status"
     if not status.is_file():
-        return "ERROR"
+        return "ERROR", processor
     words = status.read_text().split()
-    return words[0] if words else "ERROR"
+    return (words[0] if words else "ERROR"), processor
 
 
 def failed_assertions(build, path, task):
@@ -92,8 +105,9 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--sby", default="sby")
     parser.add_argument("--timeout", type=int, default=100, help="seconds for each proof")
-    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1),
-                        help="proofs run at once, at most one per core so that each keeps its time")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, len(os.sched_getaffinity(0)) // 2)),
+                        help="proofs run at once, one per two cores, because an induction proof "
+                        "runs its base case and its induction step as two processes")
     args = parser.parse_args()
 
     build = (ROOT / args.build).resolve()
@@ -106,6 +120,7 @@ def main():
     # Start every proof, then report each as it ends
     failed = 0
     total = 0.0
+    total_processor = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         started = {}
         for path, task in proofs:
@@ -113,11 +128,13 @@ def main():
             started[future] = (path, task)
         for future in concurrent.futures.as_completed(started):
             path, task = started[future]
-            status, seconds = future.result()
+            status, seconds, processor = future.result()
             label = path.stem + (f" {task}" if task else "")
             kind = read_kind(path, task)
-            print(f"formal: {label:36} {kind:22} {status:8} {seconds:5.1f} s", flush=True)
+            print(f"formal: {label:36} {kind:22} {status:8} {seconds:5.1f} s "
+                  f"({processor:.1f} s processor)", flush=True)
             total += seconds
+            total_processor += processor
             if status != "PASS":
                 failed += 1
                 for name in failed_assertions(build, path, task):
@@ -125,7 +142,7 @@ def main():
 
     # An undecided or unfinished proof counts as a failure
     print(f"formal: {len(proofs) - failed} passed, {failed} failed, "
-          f"{total:.1f} s of proof time in all")
+          f"{total:.1f} s of proof time and {total_processor:.1f} s of processor time in all")
     return 1 if failed else 0
 
 
