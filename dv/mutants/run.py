@@ -158,7 +158,7 @@ def run_row(row, build, harness, timeout, unit_names):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=run_tests.DEFAULT_TIMEOUT)
     parser.add_argument("--harness", default="", help="top-level harness binary as BUILD/top/obj/NAME; each copy runs its own")
     parser.add_argument("--only", action="append", help="run only this mutant id")
@@ -207,6 +207,8 @@ def main():
             print(f"{outcome.upper():12} {row['id']:6} {row['file']}:{row['line']} "
                   f"{row['operator']} ({detail})", flush=True)
 
+    # Start the rows that build a harness or end in a proof first, because they take longest
+    running.sort(key=lambda row: bool(unit_test(row, unit_names)) and not proof(row))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         list(pool.map(one, running))
 
