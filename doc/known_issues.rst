@@ -141,6 +141,11 @@ Weaknesses
   assertions of its bound checkers, which keep no failure count. Such a run
   still fails in ``make test``, because the simulator then ends with an error
   exit.
+* The core testbench adds the failure counts of the unit checkers of both
+  cores to its verdict. The exact, wcam, RAM and port checkers keep no count
+  or sit in too many instances to name, so their failures are not in it. Such
+  a failure still fails ``make test``, because the simulator then ends with an
+  error exit, but the log ends with ``TEST PASSED``.
 * The frame end report queues are sized from the slot arithmetic (20 reports
   per receive port, 11 per transmit port) and the counter checker asserts
   that bound. ``length_overdrive`` drives every port with back-to-back

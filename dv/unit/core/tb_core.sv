@@ -113,6 +113,7 @@ module tb_core;
   int              frame_errors     [INSTANCES] [PORTS];
   int              results_seen     [INSTANCES];
   int              failures = 0;
+  int              checker_failures;
 
   // DUT
   dfc_top u_dut (
@@ -196,6 +197,48 @@ module tb_core;
       .s_tx_axil_rresp  (rresp[1]),
       .tx_irq           (irq[1])
   );
+
+  // Failure counts of the unit checkers in both cores
+  localparam int BANKS = 4;
+
+  int unit_failures[INSTANCES];
+  int stage_failures[INSTANCES][STAGES[0]];
+  int bank_failures[INSTANCES][BANKS];
+
+  assign unit_failures[0] = u_dut.u_rx_core.u_parser.u_parser_checker.failures +
+      u_dut.u_rx_core.u_compress.u_compress_checker.failures +
+      u_dut.u_rx_core.u_rss.u_rss_checker.failures +
+      u_dut.u_rx_core.u_cntmtr.u_cntmtr_checker.failures +
+      u_dut.u_rx_core.u_cntmtr.u_meter.u_meter_checker.failures +
+      u_dut.u_rx_core.u_update.u_update_checker.failures +
+      u_dut.u_rx_core.u_update.u_exact.u_mover.u_mover_checker.failures;
+  assign unit_failures[1] = u_dut.u_tx_core.u_parser.u_parser_checker.failures +
+      u_dut.u_tx_core.u_compress.u_compress_checker.failures +
+      u_dut.u_tx_core.u_rss.u_rss_checker.failures +
+      u_dut.u_tx_core.u_cntmtr.u_cntmtr_checker.failures +
+      u_dut.u_tx_core.u_cntmtr.u_meter.u_meter_checker.failures +
+      u_dut.u_tx_core.u_update.u_update_checker.failures +
+      u_dut.u_tx_core.u_update.u_exact.u_mover.u_mover_checker.failures;
+
+  for (genvar stage = 0; stage < STAGES[0]; stage++) begin : g_stage_failures
+    assign stage_failures[0][stage] =
+        u_dut.u_rx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
+        u_dut.u_rx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
+    if (stage < STAGES[1]) begin : g_tx
+      assign stage_failures[1][stage] =
+          u_dut.u_tx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
+          u_dut.u_tx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
+    end else begin : g_tx_none
+      assign stage_failures[1][stage] = 0;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_failures
+    assign bank_failures[0][bank] =
+        u_dut.u_rx_core.u_cntmtr.g_bank[bank].u_bank.u_counter_bank_checker.failures;
+    assign bank_failures[1][bank] =
+        u_dut.u_tx_core.u_cntmtr.g_bank[bank].u_bank.u_counter_bank_checker.failures;
+  end
 
   // Clock
   always #5 clk = !clk;
@@ -960,9 +1003,15 @@ module tb_core;
     for (int inst = 0; inst < INSTANCES; inst++) begin
       $display("%s: %0d results checked", NAME[inst], results_seen[inst]);
     end
-    failures += u_dut.u_rx_core.u_core_checker.failures + u_dut.u_tx_core.u_core_checker.failures;
-    failures += u_dut.u_rx_core.u_ingress.u_ingress_checker.failures;
-    failures += u_dut.u_tx_core.u_ingress.u_ingress_checker.failures;
+    checker_failures = u_dut.u_rx_core.u_core_checker.failures +
+        u_dut.u_tx_core.u_core_checker.failures +
+        u_dut.u_rx_core.u_ingress.u_ingress_checker.failures +
+        u_dut.u_tx_core.u_ingress.u_ingress_checker.failures;
+    foreach (unit_failures[inst]) checker_failures += unit_failures[inst];
+    foreach (stage_failures[inst, stage]) checker_failures += stage_failures[inst][stage];
+    foreach (bank_failures[inst, bank]) checker_failures += bank_failures[inst][bank];
+    $display("%0d assertion failures in the checkers", checker_failures);
+    failures += checker_failures;
     if (failures == 0 && results_seen[0] > 0 && results_seen[1] > 0) begin
       $display("TEST PASSED");
     end else begin
