@@ -133,10 +133,6 @@ Weaknesses
   before one header only when they number five or fewer. Beyond that it takes
   them in the order of their earliest placement. The tests do not reach six,
   because each port holds at most one update.
-* The address fields of the exact ops (table at bit 15, way at bits 14:13)
-  are still local parameters or literals in ``dfc_update_exact``,
-  ``dfc_update_mover`` and ``dfc_exact``, because only the LPM, range,
-  counter, meter and RSS layouts have been named in ``dfc_defs.vh``.
 * The wcam testbench prints ``TEST PASSED`` without counting the failed
   assertions of its bound checkers, which keep no failure count. Such a run
   still fails in ``make test``, because the simulator then ends with an error
