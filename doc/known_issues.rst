@@ -138,8 +138,8 @@ Weaknesses
   still fails in ``make test``, because the simulator then ends with an error
   exit.
 * The core testbench adds the failure counts of the unit checkers of both
-  cores to its verdict. The exact, wcam, RAM and port checkers keep no count
-  or sit in too many instances to name, so their failures are not in it. Such
+  cores to its verdict. The wcam, RAM and port checkers keep no count or sit
+  in too many instances to name, so their failures are not in it. Such
   a failure still fails ``make test``, because the simulator then ends with an
   error exit, but the log ends with ``TEST PASSED``.
 * The frame end report queues are sized from the slot arithmetic (20 reports
