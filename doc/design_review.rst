@@ -162,13 +162,20 @@ block and a review of the code.
        receive core, and ``upd_data`` crosses a stage that is mostly macros to
        reach the segments' row inputs.
      - high
-     - None yet. A registered copy of the bus for each stage or group of
-       segments moves the cycle in which a write lands, so the update
-       handshake and every unit's request timing change with it. The miss is
-       in the known issues.
-     - ``make synth-block`` (receive core -6,330 ps stitched) and ``make pnr``
-       (transmit stage -3,949 ps after placement), in ``syn/README.rst`` and
-       ``pnr/README.rst``.
+     - A register hop (``dfc_update_hop``) at the inputs of every stage and
+       one each for compress and the post section register the request
+       forward and the ready and responses back. The wcam keeps a registered
+       copy of the row write beside each group of six segments and takes its
+       request one cycle ahead of its marker, so every write and visibility
+       change lands in the same cycle as before. The engine sees each
+       transfer one cycle after the accept.
+     - The core and hop checkers (each transfer exactly one cycle after its
+       accept, no request taken twice) and the wcam checker (writes only in
+       the update slot), in the ``wcam``, ``core`` and ``update`` unit tests
+       and the top-level suite, and ``burst_rate`` on both instances. The
+       misses were found by ``make synth-block`` (receive core -6,330 ps
+       stitched) and ``make pnr`` (transmit stage -3,949 ps after placement).
+       Neither has been run since the change.
    * - T2
      - The mover's breadth-first search selected the next candidate with
        64-way selects off its list head and wrote the node flags in the same

@@ -51,21 +51,23 @@ Missed or partly measured targets
   fill runs for about 211,000 cycles (12 minutes in the simulator). The
   receive fill (``+inst=rx``, about 440,000 cycles) is measured by
   ``make top-figures`` and is not in the suite.
-* ``dfc_core_rx`` misses 3,125 ps by 6,330 ps in the stitched netlist, with
-  18,395 missed endpoints between units. Every one starts at the update bus of
-  ``dfc_update``, which drives about 100 pins in all four stages through
+* ``dfc_core_rx`` missed 3,125 ps by 6,330 ps in the stitched netlist, with
+  18,395 missed endpoints between units. Every one started at the update bus
+  of ``dfc_update``, which drove about 100 pins in all four stages through
   single small cells, because each unit was synthesized against a 4 fF output
-  load. It needs a registered copy of the bus for each stage or a buffer tree
-  in layout, and the first changes the update handshake.
-* ``dfc_stage_rx0`` timed alone misses by 303 ps, because ``upd_mask`` reaches
-  463 tile pins in its 18 wildcard segments without a buffer. A registered
-  copy of the row write for each group of segments would move the cycle in
-  which a row lands, so it was not made.
+  load. The bus now passes a register hop (``dfc_update_hop``) at the inputs
+  of each stage and beside compress and the post section, but synthesis has
+  not been run since, so the slack with the hops is not known.
+* ``dfc_stage_rx0`` timed alone missed by 303 ps, because ``upd_mask`` reached
+  463 tile pins in its 18 wildcard segments without a buffer. The wcam now
+  keeps a registered copy of the row write and rule mask beside each group of
+  six segments. The stage has not been timed again.
 * ``dfc_core_tx`` missed by 248 ps in the stitched netlist, in
   ``dfc_update_mover`` from ``head_reg`` to ``node_valid_reg``. The mover was
   changed at ``62b683c`` and ``dfc_update_tx`` alone now meets with 1,071 ps.
-  With that netlist the stitched transmit core still misses by 21 ps at 1,640
-  tile flops, all behind the update bus fan-out (``upd_mask``, 258 pins).
+  With that netlist the stitched transmit core still missed by 21 ps at 1,640
+  tile flops, all behind the update bus fan-out (``upd_mask``, 258 pins),
+  before the register hops were added.
 * Stitched netlists are timed as they stand, with nets of high fan-out
   between gates unbuffered, so their slack is lower than after layout repair.
   Synthesis buffers only nets that reach 8 or more register or macro pins.
@@ -98,8 +100,9 @@ Missed or partly measured targets
   -4,288 ns, ideal clock) with 770,375 cells. The worst path runs from the
   ``upd_data`` port to the ``row_data`` pins of the segments: the 1,536-bit
   row bus reaches every segment across a die of 1,026 um square that is
-  mostly macros, through long buffer chains. The row write needs a register
-  stage beside each group of segments, which is an RTL change.
+  mostly macros, through long buffer chains. The row write now has a
+  register stage beside each group of six segments, and the stage's update
+  pins are registered, but the stage has not been laid out again.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
@@ -214,9 +217,9 @@ Weaknesses
 
 * Hold repair adds 22,892 buffers to the wildcard segment (18% of its
   cells), mostly on the row-write data. Every segment input is given the
-  30 ps minimum delay of a flop with no logic in front, while in the stage
-  these inputs pass the update decode first, so the budget overstates the
-  hold risk.
+  30 ps minimum delay of a flop with no logic in front. Since the row write
+  is registered beside each group of segments, the row data in the stage
+  also comes straight from flops, so this budget is no longer pessimistic.
 * The layout's power figures are taken at the slow corner with the default
   switching activity, because no activity from simulation is read. They are
   not a measure of the power under traffic.
@@ -228,6 +231,26 @@ Weaknesses
   the M4 supply pins of the SRAM macros (warning PDN-0110), where a strap
   only touches the edge of a pin. The grid has not been checked for opens or
   IR drop at the macros.
+
+* The unit models of the ``update`` testbench still raise ``upd_ready`` in the
+  cycle their marker reaches the unit, as the bus did before the register
+  hops. ``dfc_update`` keeps its valid and ready protocol and did not change,
+  so the test still holds, but only the ``core`` unit test and the top-level
+  tests run the engine against the registered ready, which comes one cycle
+  after the accept. With the models moved to the registered timing, every
+  check passed but seed 2 drew 18 inserts through the mover where the test
+  asks for at least 20, so the models were left as they were.
+* A request whose unit's marker comes less than four cycles after the
+  previous transfer waits for that unit's next marker, 16 cycles later,
+  because the next request reaches the hops four cycles after an accept.
+  Ops to one unit are not slowed, but a burst row and its action write only
+  fit into one update slot because the wcam takes its request a cycle early.
+* Each stage hop registers the whole 2,048-bit response, of which only the
+  exact table's 1,736 bits carry data. Synthesis is expected to remove the
+  flops of constant bits, which has not been checked.
+* The ``wcam`` testbench drives ``upd_early`` itself, one cycle ahead of
+  ``upd``. In the stage it comes from the marker pipeline, and the wcam
+  checker asserts that ``upd`` follows it.
 
 Functional coverage not reached
 -------------------------------

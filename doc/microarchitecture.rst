@@ -145,6 +145,7 @@ Unit                  In (stage cycle)                       Out (stage cycle)
 dfc_keybuild          lookup, upd, epoch, group, hv, cls (0) ex_key, ex_en, wc_key (2)
 dfc_exact             lookup and ex_en, upd, epoch, key (2)  ex_hit, ex_action (7)
 dfc_wcam              lookup, upd, epoch, wc_key (2)         wc_hit, wc_index (5)
+                      upd_early (1)
 dfc_resolve           lookup, upd, epoch, group, wc, ls (5)  ls merged (9)
                       ex_hit, ex_action (7)
 ====================  =====================================  ============================
@@ -292,15 +293,16 @@ upd_vis_we[1:0]      m    per epoch: write that epoch's visibility bit, or choos
 upd_vis_val[1:0]     m    per epoch: the visibility value written
 upd_mask[63:0]       m    per-rule or per-bank enables, by op
 upd_data[1535:0]     m    contents, by op
-upd_ready            s    the addressed unit has the update marker at its input
+upd_ready            s    the addressed unit accepted in the cycle before (registered)
 upd_rsp_valid        s    one-cycle pulse with the read data of a read op
 upd_rsp_data[2047:0] s    read data
 ===================  ===  =========================================================
 
-Each unit drives ``upd_ready`` high only when the request targets it (and its
-stage) and the ``upd`` marker is at its input. ``dfc_core`` ORs the readies
-and the responses, which are 0 from units not addressed. A response comes
-when the marker leaves the unit. Write ops have no response. Read ops
+Each unit drives its ready high only when the request targets it (and its
+stage) and the ``upd`` marker is at its input. The wildcard memory is the
+exception and takes its request one cycle ahead of its marker (see Register
+hops). Responses are 0 from units not addressed. A response comes when the
+marker leaves the unit. Write ops have no response. Read ops
 (EX_SEARCH, EX_READ, EX_STASH_RD and CNT_READ) carry zero visibility fields
 and mask, and no data other than the search key and the clear bit. A write
 and the visibility change of the same op take effect together, between the
@@ -345,6 +347,70 @@ rss          RSS_KEY         context [5:0]               key [319:0] (key byte 0
 rss          RSS_TABLE       context [5:0], group of 16  16 queues of 12 bits at [191:0]
                              entries [8:6]
 ===========  ==============  ==========================  =========================================
+
+Register hops
+~~~~~~~~~~~~~
+
+The bus reaches the units through register hops (``dfc_update_hop``). Each
+``dfc_stage`` has its own hop at its inputs, so a stage laid out as a hard
+macro has registered update pins. ``dfc_core`` has one hop for
+``dfc_compress`` and one for the post section (``dfc_rss`` and
+``dfc_cntmtr``). A hop registers the request fields, ``view_copy`` and
+``view_copy_epoch`` on their way to the units, and the units' combined ready,
+``upd_rsp_valid`` and ``upd_rsp_data`` on their way back. ``dfc_core`` ORs the
+registered readies and responses of the hops into the engine's ``upd_ready``,
+``upd_rsp_valid`` and ``upd_rsp_data``.
+
+Take a unit that accepts a request in cycle *a*. The engine has held the
+request since cycle *a* - 1 or earlier. The table gives the cycles that
+follow.
+
+=========  ==========================================  ==========================
+Cycle      Engine                                      Hops
+=========  ==========================================  ==========================
+*a*        holds the request                           the unit accepts
+*a* + 1    sees ``upd_ready``, the transfer            request hidden
+*a* + 2    ``upd_valid`` low, may load the next one    request hidden
+*a* + 3    next request valid                          empty
+*a* + 4                                                next request
+=========  ==========================================  ==========================
+
+The engine therefore sees every transfer exactly one cycle after the unit
+accepted, and every response one cycle later than the unit gives it, which
+is at the same distance from the transfer as without hops. The hop of the
+accepting unit hides the request from its units from *a* + 1 until the engine
+drops it, so no unit sees a request again after it was taken. The other hops
+still show it in cycles *a* + 1 and *a* + 2, but no unit behind them is
+addressed. A unit also cannot meet its own marker in those cycles, because
+the update slots are positions 15 and 31 of the 32-cycle frame and each unit
+sees its marker every 16 cycles exactly. The next request reaches the units
+from cycle *a* + 4, so a request to the same unit always arrives before that
+unit's next marker at *a* + 16, and a 64-rule burst still writes one row in
+every update slot. Requests to different units within one 16-cycle window
+may wait for the next window. The core checker asserts that a registered
+ready always meets a held request and that no ready follows in the two
+cycles after a transfer. The hop checker asserts that the units see no
+request in the three cycles after an accept.
+
+``dfc_wcam`` keeps a registered copy of the row write (per-segment write
+enables, row, row data and rule mask) beside every group of six segments,
+so the 1,536-bit row data reaches each segment from nearby flops. The write
+into a segment must still happen in the update slot, the one cycle in which
+its single-port tiles are not read. The wcam therefore takes the request with
+``upd_early``, the marker one position ahead of its own input (stage cycle
+1), and in the next cycle writes the row, applies the rule mask to the
+visibility views and swaps the map entries. These changes land in the same
+cycle as before the hops, between the header ahead of the update slot and
+the header behind it. The engine sees the wcam's transfer in the update slot
+itself, and the action write that follows a burst row (ACT_WRITE) reaches
+the resolve unit at its marker three cycles later, in the same update slot,
+with no cycle to spare.
+
+The view copy passes the hops with the requests, so every unit copies its
+views one cycle after the engine's pulse. During the commit drain only row
+and action writes that leave visibility alone are in flight, and the first
+request after the copy reaches the hops at least two cycles after the copy
+reaches the units, so the copy keeps its place among the ops.
 
 The fields of the LPM, range, counter, meter and RSS ops are named in
 ``rtl/include/dfc_defs.vh`` (``DFC_UPD_LPM_*``, ``DFC_UPD_RNG_*``,

@@ -24,6 +24,7 @@ rtl/core/dfc_wcam_lowest.v
 rtl/core/dfc_wcam_segment.v
 rtl/core/dfc_wcam.v
 rtl/core/dfc_resolve.v
+rtl/core/dfc_update_hop.v
 rtl/core/dfc_stage.v
 rtl/core/dfc_axis_slice.v
 rtl/core/dfc_update_decode.v

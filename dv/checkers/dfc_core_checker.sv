@@ -22,14 +22,19 @@ module dfc_core_checker #(
     input logic                   m_res_tvalid,
     input logic [ `DFC_RES_W-1:0] m_res_tdata,
     input logic                   upd_valid,
+    input logic                   upd_ready,
     input logic                   cmp_upd_ready,
-    input logic [ NUM_STAGES-1:0] stage_upd_ready,
     input logic                   rss_upd_ready,
     input logic                   cntmtr_upd_ready,
     input logic                   cmp_rsp_valid,
-    input logic [ NUM_STAGES-1:0] stage_rsp_valid,
     input logic                   rss_rsp_valid,
     input logic                   cntmtr_rsp_valid,
+    input logic                   cmp_hop_ready,
+    input logic [ NUM_STAGES-1:0] stage_upd_ready,
+    input logic                   post_hop_ready,
+    input logic                   cmp_hop_rsp_valid,
+    input logic [ NUM_STAGES-1:0] stage_rsp_valid,
+    input logic                   post_hop_rsp_valid,
     input logic [            1:0] held_ready,
     input logic [            1:0] held_release
 );
@@ -170,24 +175,38 @@ module dfc_core_checker #(
   // Update bus replies come from one unit at a time
   one_ready :
   assert property (@(posedge clk) disable iff (rst) $onehot0(
-      {cmp_upd_ready, stage_upd_ready, rss_upd_ready, cntmtr_upd_ready}
+      {cmp_hop_ready, stage_upd_ready, post_hop_ready}
+  ) && $onehot0(
+      {cmp_upd_ready, rss_upd_ready, cntmtr_upd_ready}
   ))
   else begin
     failures++;
     $error("%m: several units ready for one update");
   end
 
+  // A unit's accept comes back registered while the engine still holds the
+  // request, so every transfer completes exactly one cycle after the accept
   ready_needs_request :
-  assert property (@(posedge clk) disable iff (rst)
-      (cmp_upd_ready || |stage_upd_ready || rss_upd_ready || cntmtr_upd_ready) |-> upd_valid)
+  assert property (@(posedge clk) disable iff (rst) upd_ready |-> upd_valid)
   else begin
     failures++;
     $error("%m: update ready without a request");
   end
 
+  // The hops show the transferred request for two more cycles, and no unit
+  // may take that copy
+  accept_once :
+  assert property (@(posedge clk) disable iff (rst) upd_valid && upd_ready |=> !upd_ready [* 2])
+  else begin
+    failures++;
+    $error("%m: update ready again right after a transfer");
+  end
+
   one_response :
   assert property (@(posedge clk) disable iff (rst) $onehot0(
-      {cmp_rsp_valid, stage_rsp_valid, rss_rsp_valid, cntmtr_rsp_valid}
+      {cmp_hop_rsp_valid, stage_rsp_valid, post_hop_rsp_valid}
+  ) && $onehot0(
+      {cmp_rsp_valid, rss_rsp_valid, cntmtr_rsp_valid}
   ))
   else begin
     failures++;
@@ -200,30 +219,35 @@ bind dfc_core dfc_core_checker #(
     .LATENCY   (L),
     .NUM_STAGES(NUM_STAGES)
 ) u_core_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .ing_valid       (ing_valid),
-    .ing_upd         (ing_upd),
-    .ing_meta        (ing_meta),
-    .parse_valid     (parse_valid),
-    .parse_upd       (parse_upd),
-    .cmp_valid       (cmp_valid),
-    .cmp_upd         (cmp_upd),
-    .chain_valid     (chain_valid),
-    .chain_upd       (chain_upd),
-    .post_valid      (post_valid),
-    .post_upd        (post_upd),
-    .m_res_tvalid    (m_res_tvalid),
-    .m_res_tdata     (m_res_tdata),
-    .upd_valid       (upd_valid),
-    .cmp_upd_ready   (cmp_upd_ready),
-    .stage_upd_ready (stage_upd_ready),
-    .rss_upd_ready   (rss_upd_ready),
-    .cntmtr_upd_ready(cntmtr_upd_ready),
-    .cmp_rsp_valid   (cmp_rsp_valid),
-    .stage_rsp_valid (stage_rsp_valid),
-    .rss_rsp_valid   (rss_rsp_valid),
-    .cntmtr_rsp_valid(cntmtr_rsp_valid),
-    .held_ready      (u_cntmtr.u_len_fix.ready),
-    .held_release    (u_cntmtr.u_len_fix.release_port)
+    .clk               (clk),
+    .rst               (rst),
+    .ing_valid         (ing_valid),
+    .ing_upd           (ing_upd),
+    .ing_meta          (ing_meta),
+    .parse_valid       (parse_valid),
+    .parse_upd         (parse_upd),
+    .cmp_valid         (cmp_valid),
+    .cmp_upd           (cmp_upd),
+    .chain_valid       (chain_valid),
+    .chain_upd         (chain_upd),
+    .post_valid        (post_valid),
+    .post_upd          (post_upd),
+    .m_res_tvalid      (m_res_tvalid),
+    .m_res_tdata       (m_res_tdata),
+    .upd_valid         (upd_valid),
+    .upd_ready         (upd_ready),
+    .cmp_upd_ready     (cmp_upd_ready),
+    .rss_upd_ready     (rss_upd_ready),
+    .cntmtr_upd_ready  (cntmtr_upd_ready),
+    .cmp_rsp_valid     (cmp_rsp_valid),
+    .rss_rsp_valid     (rss_rsp_valid),
+    .cntmtr_rsp_valid  (cntmtr_rsp_valid),
+    .cmp_hop_ready     (cmp_hop_ready),
+    .stage_upd_ready   (stage_upd_ready),
+    .post_hop_ready    (post_hop_ready),
+    .cmp_hop_rsp_valid (cmp_hop_rsp_valid),
+    .stage_rsp_valid   (stage_rsp_valid),
+    .post_hop_rsp_valid(post_hop_rsp_valid),
+    .held_ready        (u_cntmtr.u_len_fix.ready),
+    .held_release      (u_cntmtr.u_len_fix.release_port)
 );

@@ -10,6 +10,7 @@ module dfc_wcam_checker #(
     input logic                                                         rst,
     input logic                                                         lookup,
     input logic                                                         upd,
+    input logic                                                         upd_early,
     input logic                                                         epoch,
     input logic [                                    `DFC_WC_KEY_W-1:0] key,
     input logic                                                         wc_hit,
@@ -34,7 +35,10 @@ module dfc_wcam_checker #(
     input logic                                                         lookup_s4,
     input logic [                   (WC_RULES/`DFC_WC_SEG_RULES)*5-1:0] map_s4,
     input logic [    WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] seg_hit,
-    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*6-1:0] seg_rule
+    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*6-1:0] seg_rule,
+    input logic [    WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] row_write,
+    input logic [                                                  1:0] apply_vis_we,
+    input logic                                                         apply_swap
 );
 
   localparam SEGMENTS = WC_RULES / `DFC_WC_SEG_RULES + `DFC_WC_SPARE_SEGS;
@@ -44,7 +48,8 @@ module dfc_wcam_checker #(
   localparam POSITIONS = WC_RULES / `DFC_WC_SEG_RULES;
   localparam INDEX_W = SEG_W + RULE_W;
 
-  wire addressed = upd_valid && upd && (upd_target == `DFC_TGT_WCAM) && (upd_stage == STAGE[1:0]);
+  wire addressed = upd_valid && upd_early && (upd_target == `DFC_TGT_WCAM) &&
+      (upd_stage == STAGE[1:0]);
   wire vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE[1:0]);
 
   // Check that a map copy is a permutation of the physical segments
@@ -82,6 +87,27 @@ module dfc_wcam_checker #(
   a_no_lookup_in_update_slot :
   assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
   else $error("wcam: lookup and upd marker in the same cycle");
+
+  a_early_marker :
+  assert property (@(posedge clk) disable iff (rst) upd_early |=> upd)
+  else $error("wcam: early marker not followed by the upd marker");
+
+  // An op taken with the early marker lands in the update slot, between the
+  // header ahead of the slot and the header behind it
+  a_row_write_in_slot :
+  assert property (@(posedge clk) disable iff (rst) (row_write != '0) |-> upd && !lookup)
+  else $error("wcam: row write outside the update slot");
+
+  a_view_change_in_slot :
+  assert property (@(posedge clk) disable iff (rst) (apply_vis_we != 2'b00) || apply_swap |-> upd)
+  else $error("wcam: visibility or map change outside the update slot");
+
+  a_applied_after_accept :
+  assert property (@(posedge clk) disable iff (rst)
+      upd_ready && (upd_op == `DFC_UOP_WC_ROW) |=> $onehot(
+      row_write
+  ))
+  else $error("wcam: accepted row write not applied in the next cycle");
 
   a_no_response :
   assert property (@(posedge clk) disable iff (rst) !upd_rsp_valid && (upd_rsp_data == '0))
@@ -158,8 +184,7 @@ module dfc_wcam_checker #(
   cover property (@(posedge clk) disable iff (rst) upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP));
 
   c_copy_beside_row :
-  cover property (@(posedge clk) disable iff (rst)
-      view_copy && upd_ready && (upd_op == `DFC_UOP_WC_ROW));
+  cover property (@(posedge clk) disable iff (rst) view_copy && (row_write != '0));
 
 endmodule
 
@@ -171,6 +196,7 @@ bind dfc_wcam dfc_wcam_checker #(
     .rst          (rst),
     .lookup       (lookup),
     .upd          (upd),
+    .upd_early    (upd_early),
     .epoch        (epoch),
     .key          (key),
     .wc_hit       (wc_hit),
@@ -195,5 +221,8 @@ bind dfc_wcam dfc_wcam_checker #(
     .lookup_s4    (lookup_s4_reg),
     .map_s4       (map_s4_reg),
     .seg_hit      (seg_hit),
-    .seg_rule     (seg_rule)
+    .seg_rule     (seg_rule),
+    .row_write    (write_reg),
+    .apply_vis_we (apply_vis_we_reg),
+    .apply_swap   (swap_reg)
 );

@@ -40,4 +40,5 @@ rtl/core/dfc_len_fix.v
 rtl/core/dfc_cntmtr.v
 rtl/core/dfc_result.v
 rtl/core/dfc_regs.v
+rtl/core/dfc_update_hop.v
 rtl/core/dfc_core.v

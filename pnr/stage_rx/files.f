@@ -14,4 +14,5 @@ rtl/core/dfc_wcam_lowest.v
 rtl/core/dfc_wcam_segment.v
 rtl/core/dfc_wcam.v
 rtl/core/dfc_resolve.v
+rtl/core/dfc_update_hop.v
 rtl/core/dfc_stage.v

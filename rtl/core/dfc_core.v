@@ -87,10 +87,10 @@ module dfc_core #(
   // Stage chain, entry s feeds stage s
   wire    [        NUM_STAGES:0] chain_valid;
   wire    [        NUM_STAGES:0] chain_upd;
-  wire    [       `DFC_HV_W-1:0] chain_hv         [  0:NUM_STAGES];
-  wire    [      `DFC_CLS_W-1:0] chain_cls        [  0:NUM_STAGES];
-  wire    [     `DFC_META_W-1:0] chain_meta       [  0:NUM_STAGES];
-  wire    [       `DFC_LS_W-1:0] chain_ls         [  0:NUM_STAGES];
+  wire    [       `DFC_HV_W-1:0] chain_hv            [  0:NUM_STAGES];
+  wire    [      `DFC_CLS_W-1:0] chain_cls           [  0:NUM_STAGES];
+  wire    [     `DFC_META_W-1:0] chain_meta          [  0:NUM_STAGES];
+  wire    [       `DFC_LS_W-1:0] chain_ls            [  0:NUM_STAGES];
 
   // Post section and result
   wire    [          POST_W-1:0] post_in;
@@ -144,7 +144,7 @@ module dfc_core #(
   wire    [  `DFC_UPD_RSP_W-1:0] cmp_rsp_data;
   wire    [      NUM_STAGES-1:0] stage_upd_ready;
   wire    [      NUM_STAGES-1:0] stage_rsp_valid;
-  wire    [  `DFC_UPD_RSP_W-1:0] stage_rsp_data   [0:NUM_STAGES-1];
+  wire    [  `DFC_UPD_RSP_W-1:0] stage_rsp_data      [0:NUM_STAGES-1];
   wire                           rss_upd_ready;
   wire                           rss_rsp_valid;
   wire    [  `DFC_UPD_RSP_W-1:0] rss_rsp_data;
@@ -152,6 +152,39 @@ module dfc_core #(
   wire                           cntmtr_rsp_valid;
   wire    [  `DFC_UPD_RSP_W-1:0] cntmtr_rsp_data;
   reg     [  `DFC_UPD_RSP_W-1:0] rsp_data_any;
+
+  // Update bus behind the compress and post section hops
+  wire                           cmp_bus_valid;
+  wire    [      `DFC_TGT_W-1:0] cmp_bus_target;
+  wire    [                 1:0] cmp_bus_stage;
+  wire    [   `DFC_UPD_OP_W-1:0] cmp_bus_op;
+  wire    [ `DFC_UPD_ADDR_W-1:0] cmp_bus_addr;
+  wire    [                 1:0] cmp_bus_vis_we;
+  wire    [                 1:0] cmp_bus_vis_val;
+  wire    [ `DFC_UPD_MASK_W-1:0] cmp_bus_mask;
+  wire    [ `DFC_UPD_DATA_W-1:0] cmp_bus_data;
+  wire                           cmp_bus_copy;
+  wire                           cmp_bus_copy_epoch;
+  wire                           cmp_hop_ready;
+  wire                           cmp_hop_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] cmp_hop_rsp_data;
+  wire                           post_bus_valid;
+  wire    [      `DFC_TGT_W-1:0] post_bus_target;
+  wire    [                 1:0] post_bus_stage;
+  wire    [   `DFC_UPD_OP_W-1:0] post_bus_op;
+  wire    [ `DFC_UPD_ADDR_W-1:0] post_bus_addr;
+  wire    [                 1:0] post_bus_vis_we;
+  wire    [                 1:0] post_bus_vis_val;
+  wire    [ `DFC_UPD_MASK_W-1:0] post_bus_mask;
+  wire    [ `DFC_UPD_DATA_W-1:0] post_bus_data;
+  // The post section units keep no epoch views
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           post_bus_copy;
+  wire                           post_bus_copy_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           post_hop_ready;
+  wire                           post_hop_rsp_valid;
+  wire    [  `DFC_UPD_RSP_W-1:0] post_hop_rsp_data;
 
   // Update engine statistics
   wire                           ev_cmd_done;
@@ -165,12 +198,12 @@ module dfc_core #(
   wire    [ `DFC_UPD_ADDR_W-1:0] vq_addr;
   wire    [               127:0] vq_vis;
   wire    [               127:0] cmp_vq_vis;
-  wire    [               127:0] stage_vq_vis     [0:NUM_STAGES-1];
+  wire    [               127:0] stage_vq_vis        [0:NUM_STAGES-1];
   reg     [               127:0] stage_vq_sel;
   reg                            vq_compress_reg;
   reg     [                 1:0] vq_stage_reg;
 
-  wire    [                 4:0] stash_count      [0:NUM_STAGES-1];
+  wire    [                 4:0] stash_count         [0:NUM_STAGES-1];
 
   integer                        stage_index;
 
@@ -229,6 +262,40 @@ module dfc_core #(
   assign ev_parse_err[0] = parse_valid && parse_err && !parse_meta[`DFC_META_PORT];
   assign ev_parse_err[1] = parse_valid && parse_err && parse_meta[`DFC_META_PORT];
 
+  // Register the update bus beside compress
+  dfc_update_hop u_cmp_hop (
+      .clk              (clk),
+      .rst              (rst),
+      .s_upd_valid      (upd_valid),
+      .s_upd_target     (upd_target),
+      .s_upd_stage      (upd_stage),
+      .s_upd_op         (upd_op),
+      .s_upd_addr       (upd_addr),
+      .s_upd_vis_we     (upd_vis_we),
+      .s_upd_vis_val    (upd_vis_val),
+      .s_upd_mask       (upd_mask),
+      .s_upd_data       (upd_data),
+      .s_view_copy      (view_copy),
+      .s_view_copy_epoch(view_copy_epoch),
+      .s_upd_ready      (cmp_hop_ready),
+      .s_upd_rsp_valid  (cmp_hop_rsp_valid),
+      .s_upd_rsp_data   (cmp_hop_rsp_data),
+      .m_upd_valid      (cmp_bus_valid),
+      .m_upd_target     (cmp_bus_target),
+      .m_upd_stage      (cmp_bus_stage),
+      .m_upd_op         (cmp_bus_op),
+      .m_upd_addr       (cmp_bus_addr),
+      .m_upd_vis_we     (cmp_bus_vis_we),
+      .m_upd_vis_val    (cmp_bus_vis_val),
+      .m_upd_mask       (cmp_bus_mask),
+      .m_upd_data       (cmp_bus_data),
+      .m_view_copy      (cmp_bus_copy),
+      .m_view_copy_epoch(cmp_bus_copy_epoch),
+      .m_upd_ready      (cmp_upd_ready),
+      .m_upd_rsp_valid  (cmp_rsp_valid),
+      .m_upd_rsp_data   (cmp_rsp_data)
+  );
+
   // Class codes
   dfc_compress u_compress (
       .clk            (clk),
@@ -242,17 +309,17 @@ module dfc_core #(
       .out_hv         (cmp_hv),
       .out_cls        (cmp_cls),
       .out_meta       (cmp_meta),
-      .upd_valid      (upd_valid),
-      .upd_target     (upd_target),
-      .upd_stage      (upd_stage),
-      .upd_op         (upd_op),
-      .upd_addr       (upd_addr),
-      .upd_vis_we     (upd_vis_we),
-      .upd_vis_val    (upd_vis_val),
-      .upd_mask       (upd_mask),
-      .upd_data       (upd_data),
-      .view_copy      (view_copy),
-      .view_copy_epoch(view_copy_epoch),
+      .upd_valid      (cmp_bus_valid),
+      .upd_target     (cmp_bus_target),
+      .upd_stage      (cmp_bus_stage),
+      .upd_op         (cmp_bus_op),
+      .upd_addr       (cmp_bus_addr),
+      .upd_vis_we     (cmp_bus_vis_we),
+      .upd_vis_val    (cmp_bus_vis_val),
+      .upd_mask       (cmp_bus_mask),
+      .upd_data       (cmp_bus_data),
+      .view_copy      (cmp_bus_copy),
+      .view_copy_epoch(cmp_bus_copy_epoch),
       .upd_ready      (cmp_upd_ready),
       .upd_rsp_valid  (cmp_rsp_valid),
       .upd_rsp_data   (cmp_rsp_data),
@@ -345,6 +412,40 @@ module dfc_core #(
       .out_data (post_out)
   );
 
+  // Register the update bus beside RSS and the counters and meters
+  dfc_update_hop u_post_hop (
+      .clk              (clk),
+      .rst              (rst),
+      .s_upd_valid      (upd_valid),
+      .s_upd_target     (upd_target),
+      .s_upd_stage      (upd_stage),
+      .s_upd_op         (upd_op),
+      .s_upd_addr       (upd_addr),
+      .s_upd_vis_we     (upd_vis_we),
+      .s_upd_vis_val    (upd_vis_val),
+      .s_upd_mask       (upd_mask),
+      .s_upd_data       (upd_data),
+      .s_view_copy      (view_copy),
+      .s_view_copy_epoch(view_copy_epoch),
+      .s_upd_ready      (post_hop_ready),
+      .s_upd_rsp_valid  (post_hop_rsp_valid),
+      .s_upd_rsp_data   (post_hop_rsp_data),
+      .m_upd_valid      (post_bus_valid),
+      .m_upd_target     (post_bus_target),
+      .m_upd_stage      (post_bus_stage),
+      .m_upd_op         (post_bus_op),
+      .m_upd_addr       (post_bus_addr),
+      .m_upd_vis_we     (post_bus_vis_we),
+      .m_upd_vis_val    (post_bus_vis_val),
+      .m_upd_mask       (post_bus_mask),
+      .m_upd_data       (post_bus_data),
+      .m_view_copy      (post_bus_copy),
+      .m_view_copy_epoch(post_bus_copy_epoch),
+      .m_upd_ready      (rss_upd_ready || cntmtr_upd_ready),
+      .m_upd_rsp_valid  (rss_rsp_valid || cntmtr_rsp_valid),
+      .m_upd_rsp_data   (rss_rsp_data | cntmtr_rsp_data)
+  );
+
   // RSS hash and indirection
   dfc_rss u_rss (
       .clk          (clk),
@@ -357,15 +458,15 @@ module dfc_core #(
       .out_rss_valid(rss_valid),
       .out_rss_hash (rss_hash),
       .out_rss_queue(rss_queue),
-      .upd_valid    (upd_valid),
-      .upd_target   (upd_target),
-      .upd_stage    (upd_stage),
-      .upd_op       (upd_op),
-      .upd_addr     (upd_addr),
-      .upd_vis_we   (upd_vis_we),
-      .upd_vis_val  (upd_vis_val),
-      .upd_mask     (upd_mask),
-      .upd_data     (upd_data),
+      .upd_valid    (post_bus_valid),
+      .upd_target   (post_bus_target),
+      .upd_stage    (post_bus_stage),
+      .upd_op       (post_bus_op),
+      .upd_addr     (post_bus_addr),
+      .upd_vis_we   (post_bus_vis_we),
+      .upd_vis_val  (post_bus_vis_val),
+      .upd_mask     (post_bus_mask),
+      .upd_data     (post_bus_data),
       .upd_ready    (rss_upd_ready),
       .upd_rsp_valid(rss_rsp_valid),
       .upd_rsp_data (rss_rsp_data)
@@ -390,15 +491,15 @@ module dfc_core #(
       .end_len1      (end_len1),
       .out_color     (meter_color),
       .out_meter_drop(meter_drop),
-      .upd_valid     (upd_valid),
-      .upd_target    (upd_target),
-      .upd_stage     (upd_stage),
-      .upd_op        (upd_op),
-      .upd_addr      (upd_addr),
-      .upd_vis_we    (upd_vis_we),
-      .upd_vis_val   (upd_vis_val),
-      .upd_mask      (upd_mask),
-      .upd_data      (upd_data),
+      .upd_valid     (post_bus_valid),
+      .upd_target    (post_bus_target),
+      .upd_stage     (post_bus_stage),
+      .upd_op        (post_bus_op),
+      .upd_addr      (post_bus_addr),
+      .upd_vis_we    (post_bus_vis_we),
+      .upd_vis_val   (post_bus_vis_val),
+      .upd_mask      (post_bus_mask),
+      .upd_data      (post_bus_data),
       .upd_ready     (cntmtr_upd_ready),
       .upd_rsp_valid (cntmtr_rsp_valid),
       .upd_rsp_data  (cntmtr_rsp_data)
@@ -468,16 +569,16 @@ module dfc_core #(
       .ev_ex_refused  (ev_ex_refused)
   );
 
-  // Combine the units' update replies
+  // Combine the registered update replies
   always @(*) begin
-    rsp_data_any = cmp_rsp_data | rss_rsp_data | cntmtr_rsp_data;
+    rsp_data_any = cmp_hop_rsp_data | post_hop_rsp_data;
     for (stage_index = 0; stage_index < NUM_STAGES; stage_index = stage_index + 1) begin
       rsp_data_any = rsp_data_any | stage_rsp_data[stage_index];
     end
   end
 
-  assign upd_ready = cmp_upd_ready || (|stage_upd_ready) || rss_upd_ready || cntmtr_upd_ready;
-  assign upd_rsp_valid = cmp_rsp_valid || (|stage_rsp_valid) || rss_rsp_valid || cntmtr_rsp_valid;
+  assign upd_ready = cmp_hop_ready || (|stage_upd_ready) || post_hop_ready;
+  assign upd_rsp_valid = cmp_hop_rsp_valid || (|stage_rsp_valid) || post_hop_rsp_valid;
   assign upd_rsp_data = rsp_data_any;
 
   // Steer the visibility reply, which comes a cycle after the query

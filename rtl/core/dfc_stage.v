@@ -91,6 +91,56 @@ module dfc_stage #(
   wire    [     `DFC_UPD_RSP_W-1:0] rsv_rsp_data;
   wire    [2*`DFC_WC_SEG_RULES-1:0] wc_vq_vis;
 
+  // Update bus behind the hop
+  wire                              bus_valid;
+  wire    [         `DFC_TGT_W-1:0] bus_target;
+  wire    [                    1:0] bus_stage;
+  wire    [      `DFC_UPD_OP_W-1:0] bus_op;
+  wire    [    `DFC_UPD_ADDR_W-1:0] bus_addr;
+  wire    [                    1:0] bus_vis_we;
+  wire    [                    1:0] bus_vis_val;
+  wire    [    `DFC_UPD_MASK_W-1:0] bus_mask;
+  wire    [    `DFC_UPD_DATA_W-1:0] bus_data;
+  wire                              bus_copy;
+  wire                              bus_copy_epoch;
+  wire                              unit_ready;
+  wire                              unit_rsp_valid;
+  wire    [     `DFC_UPD_RSP_W-1:0] unit_rsp_data;
+
+  // Register the update bus at the stage pins
+  dfc_update_hop u_hop (
+      .clk              (clk),
+      .rst              (rst),
+      .s_upd_valid      (upd_valid),
+      .s_upd_target     (upd_target),
+      .s_upd_stage      (upd_stage),
+      .s_upd_op         (upd_op),
+      .s_upd_addr       (upd_addr),
+      .s_upd_vis_we     (upd_vis_we),
+      .s_upd_vis_val    (upd_vis_val),
+      .s_upd_mask       (upd_mask),
+      .s_upd_data       (upd_data),
+      .s_view_copy      (view_copy),
+      .s_view_copy_epoch(view_copy_epoch),
+      .s_upd_ready      (upd_ready),
+      .s_upd_rsp_valid  (upd_rsp_valid),
+      .s_upd_rsp_data   (upd_rsp_data),
+      .m_upd_valid      (bus_valid),
+      .m_upd_target     (bus_target),
+      .m_upd_stage      (bus_stage),
+      .m_upd_op         (bus_op),
+      .m_upd_addr       (bus_addr),
+      .m_upd_vis_we     (bus_vis_we),
+      .m_upd_vis_val    (bus_vis_val),
+      .m_upd_mask       (bus_mask),
+      .m_upd_data       (bus_data),
+      .m_view_copy      (bus_copy),
+      .m_view_copy_epoch(bus_copy_epoch),
+      .m_upd_ready      (unit_ready),
+      .m_upd_rsp_valid  (unit_rsp_valid),
+      .m_upd_rsp_data   (unit_rsp_data)
+  );
+
   // Look up when the header is active and aimed at this stage
   assign lookup = in_valid && in_ls[`DFC_LS_ACTIVE] &&
       (in_ls[`DFC_LS_STAGE+:STAGE_W] == STAGE[STAGE_W-1:0]);
@@ -112,17 +162,17 @@ module dfc_stage #(
       .ex_key         (ex_key),
       .ex_en          (ex_en),
       .wc_key         (wc_key),
-      .upd_valid      (upd_valid),
-      .upd_target     (upd_target),
-      .upd_stage      (upd_stage),
-      .upd_op         (upd_op),
-      .upd_addr       (upd_addr),
-      .upd_vis_we     (upd_vis_we),
-      .upd_vis_val    (upd_vis_val),
-      .upd_mask       (upd_mask),
-      .upd_data       (upd_data),
-      .view_copy      (view_copy),
-      .view_copy_epoch(view_copy_epoch),
+      .upd_valid      (bus_valid),
+      .upd_target     (bus_target),
+      .upd_stage      (bus_stage),
+      .upd_op         (bus_op),
+      .upd_addr       (bus_addr),
+      .upd_vis_we     (bus_vis_we),
+      .upd_vis_val    (bus_vis_val),
+      .upd_mask       (bus_mask),
+      .upd_data       (bus_data),
+      .view_copy      (bus_copy),
+      .view_copy_epoch(bus_copy_epoch),
       .upd_ready      (kb_ready),
       .upd_rsp_valid  (kb_rsp_valid),
       .upd_rsp_data   (kb_rsp_data)
@@ -141,22 +191,24 @@ module dfc_stage #(
       .key            (ex_key),
       .ex_hit         (ex_hit),
       .ex_action      (ex_action),
-      .upd_valid      (upd_valid),
-      .upd_target     (upd_target),
-      .upd_stage      (upd_stage),
-      .upd_op         (upd_op),
-      .upd_addr       (upd_addr),
-      .upd_vis_we     (upd_vis_we),
-      .upd_vis_val    (upd_vis_val),
-      .upd_data       (upd_data),
+      .upd_valid      (bus_valid),
+      .upd_target     (bus_target),
+      .upd_stage      (bus_stage),
+      .upd_op         (bus_op),
+      .upd_addr       (bus_addr),
+      .upd_vis_we     (bus_vis_we),
+      .upd_vis_val    (bus_vis_val),
+      .upd_data       (bus_data),
       .upd_ready      (ex_ready),
       .upd_rsp_valid  (ex_rsp_valid),
       .upd_rsp_data   (ex_rsp_data),
-      .view_copy      (view_copy),
-      .view_copy_epoch(view_copy_epoch),
+      .view_copy      (bus_copy),
+      .view_copy_epoch(bus_copy_epoch),
       .stash_count    (stash_count)
   );
 
+  // The wcam takes its op with the marker one position ahead, because it
+  // registers the row write beside its segments before the update slot
   dfc_wcam #(
       .STAGE   (STAGE),
       .WC_RULES(WC_RULES)
@@ -165,19 +217,20 @@ module dfc_stage #(
       .rst            (rst),
       .lookup         (kb_lookup),
       .upd            (kb_upd),
+      .upd_early      (upd_pipe_reg[WC_AT-2]),
       .epoch          (kb_epoch),
       .key            (wc_key),
       .wc_hit         (wc_hit),
       .wc_index       (wc_index),
-      .upd_valid      (upd_valid),
-      .upd_target     (upd_target),
-      .upd_stage      (upd_stage),
-      .upd_op         (upd_op),
-      .upd_addr       (upd_addr),
-      .upd_vis_we     (upd_vis_we),
-      .upd_vis_val    (upd_vis_val),
-      .upd_mask       (upd_mask),
-      .upd_data       (upd_data),
+      .upd_valid      (bus_valid),
+      .upd_target     (bus_target),
+      .upd_stage      (bus_stage),
+      .upd_op         (bus_op),
+      .upd_addr       (bus_addr),
+      .upd_vis_we     (bus_vis_we),
+      .upd_vis_val    (bus_vis_val),
+      .upd_mask       (bus_mask),
+      .upd_data       (bus_data),
       .upd_ready      (wc_ready),
       .upd_rsp_valid  (wc_rsp_valid),
       .upd_rsp_data   (wc_rsp_data),
@@ -185,8 +238,8 @@ module dfc_stage #(
       .vq_stage       (vq_stage),
       .vq_addr        (vq_addr),
       .vq_vis         (wc_vq_vis),
-      .view_copy      (view_copy),
-      .view_copy_epoch(view_copy_epoch)
+      .view_copy      (bus_copy),
+      .view_copy_epoch(bus_copy_epoch)
   );
 
   // Carry meta, hv, cls and ls to their taps
@@ -232,17 +285,17 @@ module dfc_stage #(
       .ex_hit         (ex_hit),
       .ex_action      (ex_action),
       .out_ls         (out_ls),
-      .upd_valid      (upd_valid),
-      .upd_target     (upd_target),
-      .upd_stage      (upd_stage),
-      .upd_op         (upd_op),
-      .upd_addr       (upd_addr),
-      .upd_vis_we     (upd_vis_we),
-      .upd_vis_val    (upd_vis_val),
-      .upd_mask       (upd_mask),
-      .upd_data       (upd_data),
-      .view_copy      (view_copy),
-      .view_copy_epoch(view_copy_epoch),
+      .upd_valid      (bus_valid),
+      .upd_target     (bus_target),
+      .upd_stage      (bus_stage),
+      .upd_op         (bus_op),
+      .upd_addr       (bus_addr),
+      .upd_vis_we     (bus_vis_we),
+      .upd_vis_val    (bus_vis_val),
+      .upd_mask       (bus_mask),
+      .upd_data       (bus_data),
+      .view_copy      (bus_copy),
+      .view_copy_epoch(bus_copy_epoch),
       .upd_ready      (rsv_ready),
       .upd_rsp_valid  (rsv_rsp_valid),
       .upd_rsp_data   (rsv_rsp_data)
@@ -257,9 +310,9 @@ module dfc_stage #(
   assign out_cls = carry_out[`DFC_META_W+`DFC_HV_W+:`DFC_CLS_W];
 
   // Responses from units not addressed are 0
-  assign upd_ready = kb_ready || ex_ready || wc_ready || rsv_ready;
-  assign upd_rsp_valid = kb_rsp_valid || ex_rsp_valid || wc_rsp_valid || rsv_rsp_valid;
-  assign upd_rsp_data = kb_rsp_data | ex_rsp_data | wc_rsp_data | rsv_rsp_data;
+  assign unit_ready = kb_ready || ex_ready || wc_ready || rsv_ready;
+  assign unit_rsp_valid = kb_rsp_valid || ex_rsp_valid || wc_rsp_valid || rsv_rsp_valid;
+  assign unit_rsp_data = kb_rsp_data | ex_rsp_data | wc_rsp_data | rsv_rsp_data;
   assign vq_vis = wc_vq_vis;
 
   // Jumps past the last stage are refused before they reach a table

@@ -9,7 +9,11 @@ module dfc_wcam #(
     input  wire                           clk,
     input  wire                           rst,
     input  wire                           lookup,
+    // Read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                           upd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                           upd_early,
     input  wire                           epoch,
     input  wire [      `DFC_WC_KEY_W-1:0] key,
     output wire                           wc_hit,
@@ -52,6 +56,8 @@ module dfc_wcam #(
   localparam [1:0] STAGE_ID = STAGE[1:0];
   localparam [SEG_W-1:0] SEG_LIMIT = SEGMENTS[SEG_W-1:0];
   localparam [`DFC_UPD_ADDR_W-1:0] VQ_LIMIT = SEGMENTS[`DFC_UPD_ADDR_W-1:0];
+  localparam GROUP_SEGS = 6;
+  localparam GROUPS = (SEGMENTS + GROUP_SEGS - 1) / GROUP_SEGS;
 
   // Update address fields
   localparam ADDR_ROW = 0;
@@ -59,7 +65,7 @@ module dfc_wcam #(
   localparam ADDR_POS_A = 0;
   localparam ADDR_POS_B = SEG_W;
 
-  // Update decode
+  // Update decode, one cycle ahead of the update slot
   wire             upd_accept;
   wire             row_write;
   wire             vis_write;
@@ -69,7 +75,8 @@ module dfc_wcam #(
   wire [SEG_W-1:0] pos_a;
   wire [SEG_W-1:0] pos_b;
 
-  assign upd_accept = upd_valid && upd && (upd_target == `DFC_TGT_WCAM) && (upd_stage == STAGE_ID);
+  assign upd_accept = upd_valid && upd_early && (upd_target == `DFC_TGT_WCAM) &&
+      (upd_stage == STAGE_ID);
   assign row_write = upd_accept && (upd_op == `DFC_UOP_WC_ROW);
   assign vis_write = upd_accept && ((upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS));
   assign seg_swap = upd_accept && (upd_op == `DFC_UOP_WC_SEGSWAP) &&
@@ -82,6 +89,71 @@ module dfc_wcam #(
   assign upd_ready = upd_accept;
   assign upd_rsp_valid = 1'b0;
   assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
+
+  // Update applied in the slot
+  reg     [         SEGMENTS-1:0] write_reg;
+  reg     [         SEGMENTS-1:0] vis_sel_reg;
+  reg     [         SEGMENTS-1:0] write_next;
+  reg     [         SEGMENTS-1:0] vis_sel_next;
+  reg     [GROUPS*GROUP_SEGS-1:0] touched;
+  reg     [           GROUPS-1:0] group_load;
+  reg     [                  1:0] apply_vis_we_reg;
+  reg     [                  1:0] apply_vis_val_reg;
+  reg                             swap_reg;
+  reg     [            SEG_W-1:0] pos_a_reg;
+  reg     [            SEG_W-1:0] pos_b_reg;
+
+  // Row write copies, one beside each group of segments
+  reg     [            ROW_W-1:0] group_row_reg     [0:GROUPS-1];
+  reg     [  `DFC_UPD_DATA_W-1:0] group_data_reg    [0:GROUPS-1];
+  reg     [  `DFC_UPD_MASK_W-1:0] group_mask_reg    [0:GROUPS-1];
+
+  integer                         g;
+  integer                         m;
+
+  // Pick the segments and groups that the op touches
+  always @* begin
+    write_next   = {SEGMENTS{1'b0}};
+    vis_sel_next = {SEGMENTS{1'b0}};
+    touched      = {(GROUPS * GROUP_SEGS) {1'b0}};
+    for (m = 0; m < SEGMENTS; m = m + 1) begin
+      if (upd_segment == m[SEG_W-1:0]) begin
+        write_next[m]   = row_write;
+        vis_sel_next[m] = vis_write;
+        touched[m]      = vis_write;
+      end
+    end
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_load[g] = |touched[g*GROUP_SEGS+:GROUP_SEGS];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_reg        <= {SEGMENTS{1'b0}};
+      vis_sel_reg      <= {SEGMENTS{1'b0}};
+      apply_vis_we_reg <= 2'b00;
+      swap_reg         <= 1'b0;
+    end else begin
+      write_reg        <= write_next;
+      vis_sel_reg      <= vis_sel_next;
+      apply_vis_we_reg <= (vis_write || seg_swap) ? upd_vis_we : 2'b00;
+      swap_reg         <= seg_swap;
+    end
+  end
+
+  always @(posedge clk) begin
+    apply_vis_val_reg <= upd_vis_val;
+    pos_a_reg         <= pos_a;
+    pos_b_reg         <= pos_b;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (group_load[g]) begin
+        group_row_reg[g]  <= upd_row;
+        group_data_reg[g] <= upd_data;
+        group_mask_reg[g] <= upd_mask;
+      end
+    end
+  end
 
   // Lookup pipeline
   reg                         lookup_s3_reg;
@@ -100,8 +172,8 @@ module dfc_wcam #(
   reg  [  SEGMENTS*SEG_W-1:0] map1_reg;
   reg  [  SEGMENTS*SEG_W-1:0] map0_next;
   reg  [  SEGMENTS*SEG_W-1:0] map1_next;
-  reg  [  SEGMENTS*SEG_W-1:0] map_identity;
-  reg  [           RULES-1:0] vis_mask;
+  wire [  SEGMENTS*SEG_W-1:0] map_identity;
+  wire [           RULES-1:0] vis_mask;
   reg  [           SEG_W-1:0] entry_a;
   reg  [           SEG_W-1:0] entry_b;
   reg  [ SEG_SPACE*SEG_W-1:0] map_read;
@@ -126,14 +198,22 @@ module dfc_wcam #(
           .clk      (clk),
           .lookup   (lookup),
           .key      (key),
-          .row_write(row_write && (upd_segment == segment)),
-          .row      (upd_row),
-          .row_data (upd_data),
-          .rule_mask(upd_mask),
+          .row_write(write_reg[segment]),
+          .row      (group_row_reg[segment/GROUP_SEGS]),
+          .row_data (group_data_reg[segment/GROUP_SEGS]),
+          .rule_mask(group_mask_reg[segment/GROUP_SEGS]),
           .visible  (vis_view[segment*SEG_RULES+:SEG_RULES]),
           .seg_hit  (seg_hit[segment]),
           .seg_rule (seg_rule[segment*RULE_W+:RULE_W])
       );
+
+      // Reset the maps to the identity
+      localparam [SEG_W-1:0] SEGMENT_ID = segment;
+      assign map_identity[segment*SEG_W+:SEG_W] = SEGMENT_ID;
+
+      // Expand the rule mask over the addressed segment
+      assign vis_mask[segment*SEG_RULES+:SEG_RULES] =
+          {SEG_RULES{vis_sel_reg[segment]}} & group_mask_reg[segment/GROUP_SEGS];
     end
   endgenerate
 
@@ -190,18 +270,6 @@ module dfc_wcam #(
   assign wc_hit   = wc_hit_reg;
   assign wc_index = wc_index_reg;
 
-  // Expand the rule mask over the addressed segment
-  integer s;
-  always @* begin
-    map_identity = {(SEGMENTS * SEG_W) {1'b0}};
-    vis_mask = {RULES{1'b0}};
-    for (s = 0; s < SEGMENTS; s = s + 1) begin
-      map_identity[s*SEG_W+:SEG_W] = s[SEG_W-1:0];
-      if (vis_write && (upd_segment == s[SEG_W-1:0])) begin
-        vis_mask[s*SEG_RULES+:SEG_RULES] = upd_mask;
-      end
-    end
-  end
 
   // View copy first, then the update on top of it
   always @* begin
@@ -220,27 +288,27 @@ module dfc_wcam #(
       end
     end
 
-    if (upd_vis_we[0]) begin
-      vis0_next = (vis0_next & ~vis_mask) | ({RULES{upd_vis_val[0]}} & vis_mask);
+    if (apply_vis_we_reg[0]) begin
+      vis0_next = (vis0_next & ~vis_mask) | ({RULES{apply_vis_val_reg[0]}} & vis_mask);
     end
-    if (upd_vis_we[1]) begin
-      vis1_next = (vis1_next & ~vis_mask) | ({RULES{upd_vis_val[1]}} & vis_mask);
+    if (apply_vis_we_reg[1]) begin
+      vis1_next = (vis1_next & ~vis_mask) | ({RULES{apply_vis_val_reg[1]}} & vis_mask);
     end
 
     map_read = {{(PAD_SEGS * SEG_W) {1'b0}}, map0_next};
-    entry_a  = map_read[pos_a*SEG_W+:SEG_W];
-    entry_b  = map_read[pos_b*SEG_W+:SEG_W];
-    if (seg_swap && upd_vis_we[0]) begin
-      map0_next[pos_a*SEG_W+:SEG_W] = entry_b;
-      map0_next[pos_b*SEG_W+:SEG_W] = entry_a;
+    entry_a  = map_read[pos_a_reg*SEG_W+:SEG_W];
+    entry_b  = map_read[pos_b_reg*SEG_W+:SEG_W];
+    if (swap_reg && apply_vis_we_reg[0]) begin
+      map0_next[pos_a_reg*SEG_W+:SEG_W] = entry_b;
+      map0_next[pos_b_reg*SEG_W+:SEG_W] = entry_a;
     end
 
     map_read = {{(PAD_SEGS * SEG_W) {1'b0}}, map1_next};
-    entry_a  = map_read[pos_a*SEG_W+:SEG_W];
-    entry_b  = map_read[pos_b*SEG_W+:SEG_W];
-    if (seg_swap && upd_vis_we[1]) begin
-      map1_next[pos_a*SEG_W+:SEG_W] = entry_b;
-      map1_next[pos_b*SEG_W+:SEG_W] = entry_a;
+    entry_a  = map_read[pos_a_reg*SEG_W+:SEG_W];
+    entry_b  = map_read[pos_b_reg*SEG_W+:SEG_W];
+    if (swap_reg && apply_vis_we_reg[1]) begin
+      map1_next[pos_a_reg*SEG_W+:SEG_W] = entry_b;
+      map1_next[pos_b_reg*SEG_W+:SEG_W] = entry_a;
     end
   end
 

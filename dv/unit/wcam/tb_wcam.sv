@@ -37,6 +37,7 @@ module tb_wcam;
   // Shared inputs
   logic                       lookup;
   logic                       upd;
+  logic                       upd_early;
   logic                       epoch;
   logic [          KEY_W-1:0] key;
   logic                       upd_valid;
@@ -70,6 +71,7 @@ module tb_wcam;
       .rst            (rst),
       .lookup         (lookup),
       .upd            (upd),
+      .upd_early      (upd_early),
       .epoch          (epoch),
       .key            (key),
       .wc_hit         (wc_hit[0]),
@@ -102,6 +104,7 @@ module tb_wcam;
       .rst            (rst),
       .lookup         (lookup),
       .upd            (upd),
+      .upd_early      (upd_early),
       .epoch          (epoch),
       .key            (key),
       .wc_hit         (wc_hit[1]),
@@ -140,6 +143,10 @@ module tb_wcam;
   } request_t;
 
   request_t                   requests        [   $];
+
+  // Request taken with the early marker, applied in the update slot after it
+  request_t                   taken;
+  bit                         taken_valid;
 
   // Reference model, written from the stride-bitmap rules
   int                         segments        [DUTS];
@@ -491,6 +498,7 @@ module tb_wcam;
     int                     slot;
 
     upd = (cycle % SLOT_PERIOD) == SLOT_PERIOD - 1;
+    upd_early = (cycle % SLOT_PERIOD) == SLOT_PERIOD - 2;
     case (lookup_mode)
       LOOKUP_ALTERNATE: lookup = !upd && (cycle % 2 == 0);
       LOOKUP_DENSE: lookup = !upd;
@@ -525,8 +533,7 @@ module tb_wcam;
     end
 
     // A copy may share a cycle with a row write that leaves visibility alone
-    view_change = upd && upd_valid && request.dut >= 0 &&
-        (request.op == `DFC_UOP_WC_SEGSWAP || request.vis_we != 2'b00);
+    view_change = upd && taken_valid && (taken.op == `DFC_UOP_WC_SEGSWAP || taken.vis_we != 2'b00);
     view_copy = copy_pending && !view_change && (upd || !copy_at_slot);
     view_copy_epoch = copy_pending ? copy_epoch : $urandom_range(0, 1);
 
@@ -536,10 +543,10 @@ module tb_wcam;
 
     #1;
 
-    // Ready only for the addressed instance with the marker present
+    // Ready only for the addressed instance with the early marker present
     /* verilator unroll_disable */
     for (int dut = 0; dut < DUTS; dut++) begin
-      ready_expected = upd_valid && upd && upd_target == `DFC_TGT_WCAM &&
+      ready_expected = upd_valid && upd_early && upd_target == `DFC_TGT_WCAM &&
           upd_stage == stage_of[dut][1:0];
       if (upd_ready[dut] !== ready_expected) begin
         $error("cycle %0d instance %0d: upd_ready %b, expected %b", cycle, dut, upd_ready[dut],
@@ -549,11 +556,18 @@ module tb_wcam;
       expect_vq[dut] = model_query(dut);
     end
 
-    // Take the request where it was accepted, drop a foreign one at the slot
-    if (upd && upd_valid) begin
+    // Apply the request taken in the cycle before the slot
+    if (upd && taken_valid) begin
+      model_apply(taken.dut, taken);
+      transfers[taken.dut]++;
+    end
+    if (upd) taken_valid = 1'b0;
+
+    // Take the request where it was accepted, drop a foreign one at the early marker
+    if (upd_early && upd_valid) begin
       if (request.dut >= 0) begin
-        model_apply(request.dut, request);
-        transfers[request.dut]++;
+        taken = request;
+        taken_valid = 1'b1;
       end
       void'(requests.pop_front());
     end
@@ -597,13 +611,14 @@ module tb_wcam;
   task automatic drain();
     int waited;
     waited = 0;
-    while (requests.size() > 0 || copy_pending) begin
+    while (requests.size() > 0 || taken_valid || copy_pending) begin
       @(posedge clk);
       waited++;
       if (waited > DRAIN_CYCLES) begin
         $error("requests not accepted after %0d cycles in phase %s", DRAIN_CYCLES, phase);
         errors++;
         requests.delete();
+        taken_valid  = 1'b0;
         copy_pending = 1'b0;
       end
     end
@@ -811,6 +826,8 @@ module tb_wcam;
     rst = 1'b1;
     lookup = 1'b0;
     upd = 1'b0;
+    upd_early = 1'b0;
+    taken_valid = 1'b0;
     epoch = 1'b0;
     key = '0;
     upd_valid = 1'b0;
