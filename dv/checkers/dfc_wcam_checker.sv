@@ -48,6 +48,8 @@ module dfc_wcam_checker #(
   localparam POSITIONS = WC_RULES / `DFC_WC_SEG_RULES;
   localparam INDEX_W = SEG_W + RULE_W;
 
+  int failures = 0;
+
   wire addressed = upd_valid && upd_early && (upd_target == `DFC_TGT_WCAM) &&
       (upd_stage == STAGE[1:0]);
   wire vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE[1:0]);
@@ -82,53 +84,83 @@ module dfc_wcam_checker #(
   // Handshake
   a_ready_when_addressed :
   assert property (@(posedge clk) disable iff (rst) upd_ready == addressed)
-  else $error("wcam: upd_ready %0b does not follow the addressed request", upd_ready);
+  else begin
+    failures++;
+    $error("wcam: upd_ready %0b does not follow the addressed request", upd_ready);
+  end
 
   a_no_lookup_in_update_slot :
   assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
-  else $error("wcam: lookup and upd marker in the same cycle");
+  else begin
+    failures++;
+    $error("wcam: lookup and upd marker in the same cycle");
+  end
 
   a_early_marker :
   assert property (@(posedge clk) disable iff (rst) upd_early |=> upd)
-  else $error("wcam: early marker not followed by the upd marker");
+  else begin
+    failures++;
+    $error("wcam: early marker not followed by the upd marker");
+  end
 
   // An op taken with the early marker lands in the update slot, between the
   // header ahead of the slot and the header behind it
   a_row_write_in_slot :
   assert property (@(posedge clk) disable iff (rst) (row_write != '0) |-> upd && !lookup)
-  else $error("wcam: row write outside the update slot");
+  else begin
+    failures++;
+    $error("wcam: row write outside the update slot");
+  end
 
   a_view_change_in_slot :
   assert property (@(posedge clk) disable iff (rst) (apply_vis_we != 2'b00) || apply_swap |-> upd)
-  else $error("wcam: visibility or map change outside the update slot");
+  else begin
+    failures++;
+    $error("wcam: visibility or map change outside the update slot");
+  end
 
   a_applied_after_accept :
   assert property (@(posedge clk) disable iff (rst)
       upd_ready && (upd_op == `DFC_UOP_WC_ROW) |=> $onehot(
       row_write
   ))
-  else $error("wcam: accepted row write not applied in the next cycle");
+  else begin
+    failures++;
+    $error("wcam: accepted row write not applied in the next cycle");
+  end
 
   a_no_response :
   assert property (@(posedge clk) disable iff (rst) !upd_rsp_valid && (upd_rsp_data == '0))
-  else $error("wcam: response driven although wcam has no read op");
+  else begin
+    failures++;
+    $error("wcam: response driven although wcam has no read op");
+  end
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
       {lookup, upd, upd_valid, view_copy}
   ))
-  else $error("wcam: unknown control input");
+  else begin
+    failures++;
+    $error("wcam: unknown control input");
+  end
 
   a_known_lookup :
   assert property (@(posedge clk) disable iff (rst) lookup |-> !$isunknown({epoch, key}))
-  else $error("wcam: unknown epoch or key on a lookup");
+  else begin
+    failures++;
+    $error("wcam: unknown epoch or key on a lookup");
+  end
 
   // Update arguments
   a_known_op :
   assert property (@(posedge clk) disable iff (rst)
       upd_ready |-> (upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS) ||
                     (upd_op == `DFC_UOP_WC_SEGSWAP))
-  else $error("wcam: unknown update op %0d", upd_op);
+  else begin
+    failures++;
+    $error("wcam: unknown update op %0d", upd_op);
+  end
 
   a_segment_in_range :
   assert property (@(posedge clk) disable iff (rst)
@@ -136,35 +168,56 @@ module dfc_wcam_checker #(
       !$isunknown(
       {upd_addr, upd_mask, upd_vis_we}
   ) && (upd_addr[ROW_W+:SEG_W] < SEGMENTS))
-  else $error("wcam: update segment %0d out of range", upd_addr[ROW_W+:SEG_W]);
+  else begin
+    failures++;
+    $error("wcam: update segment %0d out of range", upd_addr[ROW_W+:SEG_W]);
+  end
 
   a_swap_in_range :
   assert property (@(posedge clk) disable iff (rst)
       upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP) |->
       (upd_addr[0+:SEG_W] < SEGMENTS) && (upd_addr[SEG_W+:SEG_W] < SEGMENTS))
-  else $error("wcam: swap position out of range");
+  else begin
+    failures++;
+    $error("wcam: swap position out of range");
+  end
 
   // Segment maps
   a_map0_permutation :
   assert property (@(posedge clk) disable iff (rst) is_permutation(map0))
-  else $error("wcam: epoch 0 segment map is not a permutation");
+  else begin
+    failures++;
+    $error("wcam: epoch 0 segment map is not a permutation");
+  end
 
   a_map1_permutation :
   assert property (@(posedge clk) disable iff (rst) is_permutation(map1))
-  else $error("wcam: epoch 1 segment map is not a permutation");
+  else begin
+    failures++;
+    $error("wcam: epoch 1 segment map is not a permutation");
+  end
 
   // Results
   a_hit_after_lookup :
   assert property (@(posedge clk) disable iff (rst) wc_hit |-> $past(lookup, `DFC_WC_LAT))
-  else $error("wcam: hit without a lookup %0d cycles earlier", `DFC_WC_LAT);
+  else begin
+    failures++;
+    $error("wcam: hit without a lookup %0d cycles earlier", `DFC_WC_LAT);
+  end
 
   a_index_in_range :
   assert property (@(posedge clk) disable iff (rst) wc_hit |-> (wc_index[RULE_W+:SEG_W] < SEGMENTS))
-  else $error("wcam: hit index %0d outside the physical rules", wc_index);
+  else begin
+    failures++;
+    $error("wcam: hit index %0d outside the physical rules", wc_index);
+  end
 
   a_index_zero_on_miss :
   assert property (@(posedge clk) disable iff (rst) !wc_hit |-> (wc_index == '0))
-  else $error("wcam: index %0d without a hit", wc_index);
+  else begin
+    failures++;
+    $error("wcam: index %0d without a hit", wc_index);
+  end
 
   a_position_lowest :
   assert property (@(posedge clk) disable iff (rst) {wc_hit, wc_index[INDEX_W-1:0]} == $past(
@@ -175,7 +228,10 @@ module dfc_wcam_checker #(
 
   a_query_quiet :
   assert property (@(posedge clk) disable iff (rst) !$past(vq_addressed) |-> (vq_vis == '0))
-  else $error("wcam: visibility query answered although not addressed");
+  else begin
+    failures++;
+    $error("wcam: visibility query answered although not addressed");
+  end
 
   c_hit :
   cover property (@(posedge clk) disable iff (rst) wc_hit);

@@ -12,6 +12,8 @@ module dfc_wcam_segment_checker (
   localparam RULES = `DFC_WC_SEG_RULES;
   localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
 
+  int failures = 0;
+
   // Check that a result is the lowest set bit of its match vector
   function automatic bit lowest_bit_ok(input logic [RULES-1:0] bits, input logic hit,
                                        input logic [RULE_W-1:0] rule);
@@ -21,7 +23,10 @@ module dfc_wcam_segment_checker (
   // The result registers have no reset, so the rule holds in every cycle
   a_segment_lowest :
   assert property (@(posedge clk) 1'b1 |=> lowest_bit_ok($past(match), seg_hit, seg_rule))
-  else $error("wcam: segment hit %0b rule %0d is not the lowest match", seg_hit, seg_rule);
+  else begin
+    failures++;
+    $error("wcam: segment hit %0b rule %0d is not the lowest match", seg_hit, seg_rule);
+  end
 
 endmodule
 

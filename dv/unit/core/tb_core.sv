@@ -224,11 +224,13 @@ module tb_core;
     assign stage_failures[0][stage] =
         u_dut.u_rx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
         u_dut.u_rx_core.g_stage[stage].u_stage.u_exact.u_checker.failures +
+        u_dut.u_rx_core.g_stage[stage].u_stage.u_wcam.u_dfc_wcam_checker.failures +
         u_dut.u_rx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
     if (stage < STAGES[1]) begin : g_tx
       assign stage_failures[1][stage] =
           u_dut.u_tx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
           u_dut.u_tx_core.g_stage[stage].u_stage.u_exact.u_checker.failures +
+          u_dut.u_tx_core.g_stage[stage].u_stage.u_wcam.u_dfc_wcam_checker.failures +
           u_dut.u_tx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
     end else begin : g_tx_none
       assign stage_failures[1][stage] = 0;
