@@ -207,10 +207,10 @@ Weaknesses
   drives Yosys's equivalence commands directly. eqy did not finish either
   module (it had not partitioned ``dfc_keybuild`` after 25 minutes, and it
   needed about 1.5 minutes for each of the 8,432 partitions of ``dfc_rss``).
-  The M036 proof compares only the changed process, between the registers
-  that feed it and the key registers, so it rests on the rest of the module
-  being the same text in both copies. The M059 proof covers the whole unit
-  with its two RAM wrappers cut out at their pins.
+  Both proofs cover the whole unit, the M059 proof with its two RAM wrappers
+  cut out at their pins. Like any induction over registers matched by name,
+  they show that the two copies stay equal from any state in which the
+  matched registers agree, not from reset alone.
 
 * Hold repair adds 22,892 buffers to the wildcard segment (18% of its
   cells), mostly on the row-write data. Every segment input is given the

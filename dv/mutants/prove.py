@@ -87,7 +87,8 @@ def prove(mutant, original, mutated, work, yosys):
     depth = int(config["depth"] or 2)
     script = ("read_rtlil gold.il; read_rtlil gate.il; "
               f"equiv_make -blacklist {blacklist.name} gold gate equiv; hierarchy -top equiv; "
-              f"async2sync; equiv_simple -seq 2; equiv_induct -seq {depth}; equiv_status -assert")
+              "async2sync; opt_merge -share_all; opt_clean; "
+              f"equiv_simple -seq 2; equiv_induct -seq {depth}; equiv_status -assert")
     print(f"prove: {mutant}: proving by induction over {depth} cycles", flush=True)
     code = run([yosys, "-p", script], work, work / "equiv.log")
     if code != 0:
