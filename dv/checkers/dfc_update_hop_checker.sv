@@ -13,21 +13,32 @@ module dfc_update_hop_checker (
     input logic m_view_copy
 );
 
+  int failures = 0;
+
   // Units take only a request that the hop shows
   ready_with_request :
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |-> m_upd_valid)
-  else $error("%m: unit ready without a request at the hop");
+  else begin
+    failures++;
+    $error("%m: unit ready without a request at the hop");
+  end
 
   // The registered ready reaches the engine while it still holds the request
   ready_while_held :
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> s_upd_valid && s_upd_ready)
-  else $error("%m: accept returned after the engine dropped its request");
+  else begin
+    failures++;
+    $error("%m: accept returned after the engine dropped its request");
+  end
 
   // The units see no request in the three cycles after an accept, which are
   // the two cycles the engine still holds it and the cycle it drops valid
   accept_once :
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> !m_upd_valid [* 3])
-  else $error("%m: request shown again after an accept");
+  else begin
+    failures++;
+    $error("%m: request shown again after an accept");
+  end
 
   // A request is hidden only after a unit has taken it
   request_forward :
@@ -42,7 +53,10 @@ module dfc_update_hop_checker (
   ))) && (m_view_copy == $past(
       s_view_copy
   )))
-  else $error("%m: request or view copy not delayed by one cycle");
+  else begin
+    failures++;
+    $error("%m: request or view copy not delayed by one cycle");
+  end
 
   reply_back :
   assert property (@(posedge clk) disable iff (rst) !$past(
@@ -52,7 +66,10 @@ module dfc_update_hop_checker (
   )) && (s_upd_rsp_valid == $past(
       m_upd_rsp_valid
   )))
-  else $error("%m: ready or response not delayed by one cycle");
+  else begin
+    failures++;
+    $error("%m: ready or response not delayed by one cycle");
+  end
 
   c_accept :
   cover property (@(posedge clk) disable iff (rst) m_upd_ready);
