@@ -245,6 +245,12 @@ Weaknesses
 * Each stage hop registers the whole 2,048-bit response, of which only the
   exact table's 1,736 bits carry data. Synthesis is expected to remove the
   flops of constant bits, which has not been checked.
+* The visibility query port has no register hop. The query address from the
+  engine selects one of the segments' visibility words in the wcam before its
+  output register, and the answer returns through the stage select of
+  ``dfc_core`` to the engine's checks, so both directions still cross the core
+  in one cycle. It was not among the failing paths, but it has not been timed
+  since the update bus was registered.
 * The ``wcam`` testbench drives ``upd_early`` itself, one cycle ahead of
   ``upd``. In the stage it comes from the marker pipeline, and the wcam
   checker asserts that ``upd`` follows it.
