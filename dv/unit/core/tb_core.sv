@@ -211,24 +211,30 @@ module tb_core;
       u_dut.u_rx_core.u_cntmtr.u_cntmtr_checker.failures +
       u_dut.u_rx_core.u_cntmtr.u_meter.u_meter_checker.failures +
       u_dut.u_rx_core.u_update.u_update_checker.failures +
-      u_dut.u_rx_core.u_update.u_exact.u_mover.u_mover_checker.failures;
+      u_dut.u_rx_core.u_update.u_exact.u_mover.u_mover_checker.failures +
+      u_dut.u_rx_core.u_cmp_hop.u_update_hop_checker.failures +
+      u_dut.u_rx_core.u_post_hop.u_update_hop_checker.failures;
   assign unit_failures[1] = u_dut.u_tx_core.u_parser.u_parser_checker.failures +
       u_dut.u_tx_core.u_compress.u_compress_checker.failures +
       u_dut.u_tx_core.u_rss.u_rss_checker.failures +
       u_dut.u_tx_core.u_cntmtr.u_cntmtr_checker.failures +
       u_dut.u_tx_core.u_cntmtr.u_meter.u_meter_checker.failures +
       u_dut.u_tx_core.u_update.u_update_checker.failures +
-      u_dut.u_tx_core.u_update.u_exact.u_mover.u_mover_checker.failures;
+      u_dut.u_tx_core.u_update.u_exact.u_mover.u_mover_checker.failures +
+      u_dut.u_tx_core.u_cmp_hop.u_update_hop_checker.failures +
+      u_dut.u_tx_core.u_post_hop.u_update_hop_checker.failures;
 
   for (genvar stage = 0; stage < STAGES[0]; stage++) begin : g_stage_failures
     assign stage_failures[0][stage] =
         u_dut.u_rx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
+        u_dut.u_rx_core.g_stage[stage].u_stage.u_hop.u_update_hop_checker.failures +
         u_dut.u_rx_core.g_stage[stage].u_stage.u_exact.u_checker.failures +
         u_dut.u_rx_core.g_stage[stage].u_stage.u_wcam.u_dfc_wcam_checker.failures +
         u_dut.u_rx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
     if (stage < STAGES[1]) begin : g_tx
       assign stage_failures[1][stage] =
           u_dut.u_tx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
+          u_dut.u_tx_core.g_stage[stage].u_stage.u_hop.u_update_hop_checker.failures +
           u_dut.u_tx_core.g_stage[stage].u_stage.u_exact.u_checker.failures +
           u_dut.u_tx_core.g_stage[stage].u_stage.u_wcam.u_dfc_wcam_checker.failures +
           u_dut.u_tx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
