@@ -99,16 +99,27 @@ fcov: $(TOP_HARNESS)
 	  --jobs $(JOBS) --table $(TOP_BUILD)/fcov/table.txt
 
 # Line and branch coverage of the unit and top-level tests in Verilator, outside CI. The build
-# trades run speed for build time: split output, -O1 for the model and the fast path, -O0 for
-# the slow path, and X assignments left to Verilator's default.
+# trades run speed for build time and memory: modules kept apart rather than inlined, output split
+# into small files compiled one per job, -O1 for the model and the fast path, -O0 for the slow
+# path, and X assignments left to Verilator's default. Four compile jobs fit in 4 GB. The unit
+# testbenches are built one at a time while the top-level tests run.
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_JOBS ?= 3
-COVERAGE_VFLAGS := --coverage-line --coverage-user --output-split 20000 --output-split-cfuncs 2000 \
+COVERAGE_JOBS ?= 4
+COVERAGE_BUILD_JOBS ?= 3
+COVERAGE_GAPS := doc/coverage_gaps.rst
+COVERAGE_HARNESS := $(COVERAGE_BUILD)/top/obj/Vdfc_top
+COVERAGE_SPLIT := -fno-inline --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+COVERAGE_VFLAGS := --coverage-line --coverage-user $(COVERAGE_SPLIT) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-coverage:
+.PHONY: coverage-harness
+
+coverage-harness:
 	@echo "coverage: building the harness with coverage"
 	$(MAKE) --no-print-directory top-harness SIM_CXX=$(VERILATOR) BUILD=$(COVERAGE_BUILD) \
 	  JOBS=$(COVERAGE_JOBS) TOP_CXX_OPT=-O1 TOP_X_ASSIGN= TOP_EXTRA_VFLAGS='$(COVERAGE_VFLAGS)'
+
+coverage: coverage-harness
 	$(PYTHON) dv/scripts/coverage.py --build $(COVERAGE_BUILD) --jobs $(COVERAGE_JOBS) \
-	  --harness $(COVERAGE_BUILD)/top/obj/Vdfc_top --timeout $(TEST_TIMEOUT) --verilator $(VERILATOR)
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --harness $(COVERAGE_HARNESS) --timeout $(TEST_TIMEOUT) \
+	  --verilator $(VERILATOR) --split="$(COVERAGE_SPLIT)" --gaps $(COVERAGE_GAPS)
