@@ -197,6 +197,17 @@ Weaknesses
   with free values. It checks only that every charge starts from the time and
   tokens that the meter's last operation left. The arithmetic is checked by
   the unit test against RFC 2698 only.
+* The update bus hop proof places the real hops between a free engine and
+  three model units. The units' ready rule is written in the harness after
+  the units' own (an addressed request at the marker), and the engine's rules
+  are assumptions, so the proof covers neither the units' nor the engine's
+  logic. The engine's rules are checked in simulation only (``a_upd_hold``,
+  ``engine_gap``).
+* The core checker's ``update_wait_bound`` starts L + 32 cycles after reset,
+  a margin taken from the slot arithmetic rather than measured, and a request
+  that begins earlier is not bounded. The hop checker numbers the engine's
+  requests by the cycle without a request that precedes each one, so it rests
+  on ``engine_gap``.
 * The commit epoch, counter bank and meter proofs are bounded (depth 10, 10
   and 16 from reset), so a fault that needs a longer sequence goes unseen.
 * A meter proof that finds a fault ends as an error rather than a failure,

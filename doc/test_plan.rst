@@ -260,6 +260,25 @@ chosen freely by the solver. The harness counts the entries ahead of it and
 checks that it leaves after exactly those entries, with its own contents.
 Because the choice is free, the proof covers every entry.
 
+The update bus hop is proved with two hops on one engine bus and three
+units, one behind the first hop and two sharing the second, as compress and
+the post section are placed. The engine's side is free but keeps to the
+update engine's protocol. It leaves reset with no request, holds a request
+and its fields until it sees ``upd_ready``, drops ``upd_valid`` for one cycle
+after every transfer and addresses only these units. The update checker's
+``a_upd_hold`` and the hop checker's ``engine_gap`` check the first two rules
+in simulation. The harness numbers the engine's requests, the request that
+the hops show and the units' accepts, and checks that the units take every
+request exactly once and in order before the engine completes it, with the
+contents that the unit took. In ``any_cycle`` a unit may take an addressed
+request in any cycle, so these properties do not rest on the markers. In
+``marker`` a unit takes an addressed request only at its marker, which comes
+every 16 cycles exactly after a first marker in a cycle of the solver's
+choice, and a request that begins once every unit has its markers must be
+taken within 17 cycles. ``marker`` uses k = 20, longer than one marker
+period, and ``any_cycle`` k = 6. The hop checker states these rules for each
+hop alone and the core checker states the wait for the engine's bus.
+
 The lowest-bit encoder is proved alone at the three widths that the wildcard
 memory uses (64 rules, 16 and 8 positions), with k = 2. The wildcard memory
 is proved with 256 rules (four positions and six segments), with k = 6. Its
@@ -384,6 +403,21 @@ dfc_meter              A charge or length fix starts from the      ``tokens_forw
 dfc_meter              A meter is charged only after its           ``charge_after_config``
                        configuration since reset
                        (``mt_charge_after_config``)
+dfc_update_hop         At most one unit takes a request in a       ``one_ready`` (core
+                       cycle (``hp_one_accept``)                   checker)
+dfc_update_hop         The units take the engine's requests in     ``accept_once``,
+                       order, each once (``hp_accept_in_order``)   ``accept_once_per_request``
+dfc_update_hop         The engine sees a ready only while it       ``ready_while_held``,
+                       holds the request (``hp_ready_held``)       ``ready_needs_request``
+dfc_update_hop         The engine completes a request only after   ``ready_while_held``
+                       one accept (``hp_fire_once``)
+dfc_update_hop         The engine completes the contents that the  ``transfer_contents``
+(``any_cycle``)        unit took (``hp_fire_contents``)
+dfc_update_hop         Responses reach the engine one cycle        ``reply_back``,
+                       later (``hp_response``)                     ``reply_data_back``
+dfc_update_hop         A request is taken within 17 cycles once    ``update_wait_bound``
+(``marker``)           every unit has its markers                  (core checker)
+                       (``hp_wait_bound``)
 =====================  ==========================================  =========================
 
 The pushes that the completion FIFO proof assumes to respect ``full`` are

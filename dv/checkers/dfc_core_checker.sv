@@ -202,6 +202,33 @@ module dfc_core_checker #(
     $error("%m: update ready again right after a transfer");
   end
 
+  // Once every unit sees its markers, a request is taken within 17 cycles,
+  // one to reach the units, up to 15 more for the marker and one for the
+  // ready to come back. The markers reach every unit within one frame and
+  // the pipeline latency after reset.
+  localparam int MARKERS_RUNNING = LATENCY + 32;
+  localparam int WAIT_MAX = 17;
+
+  int unsigned since_reset;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      since_reset <= 0;
+    end else if (since_reset < MARKERS_RUNNING) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
+  update_wait_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      (since_reset >= MARKERS_RUNNING) && upd_valid && !$past(
+      upd_valid
+  ) |-> ##[0:WAIT_MAX] upd_ready)
+  else begin
+    failures++;
+    $error("%m: update request not taken within %0d cycles", WAIT_MAX);
+  end
+
   one_response :
   assert property (@(posedge clk) disable iff (rst) $onehot0(
       {cmp_hop_rsp_valid, stage_rsp_valid, post_hop_rsp_valid}
