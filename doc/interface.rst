@@ -160,7 +160,9 @@ checksum field when the C bit is set), and the protocol type selects the inner
 header as for GENEVE. A GTP-U G-PDU (message type 0xFF) gives its TEID. Its
 optional fields are present when any of E, S or PN is set, up to two
 extension headers are skipped, and the inner header is IPv4 or IPv6 by its
-version nibble. The inner L2, L3 and L4 headers are parsed as the outer ones.
+version nibble. A third extension header stops the parse after the GTP-U
+header, which keeps its tunnel fields, with no inner header and no parse
+error. The inner L2, L3 and L4 headers are parsed as the outer ones.
 Tunnels are not recognised inside a tunnel.
 
 A header that does not fit in the captured bytes, and a malformed header

@@ -123,9 +123,12 @@ def gtpu_header(teid, inner, optional=False, extensions=0):
         next_type = 0x85 if extensions else 0
         tail = struct.pack("!HBB", rng.randrange(65536), 0, next_type)
         if extensions >= 1:
-            tail += bytes([1, 0x00, rng.randrange(64), 0x40 if extensions == 2 else 0])
-        if extensions == 2:
-            tail += bytes([1]) + struct.pack("!H", high_port()) + bytes([0])
+            tail += bytes([1, 0x00, rng.randrange(64), 0x40 if extensions >= 2 else 0])
+        if extensions >= 2:
+            second_next = 0xC0 if extensions == 3 else 0
+            tail += bytes([1]) + struct.pack("!H", high_port()) + bytes([second_next])
+        if extensions == 3:
+            tail += bytes([1]) + struct.pack("!H", rng.randrange(65536)) + bytes([0])
     body = tail + inner
     return struct.pack("!BBHI", flags, 0xFF, len(body), teid) + body
 
@@ -291,6 +294,13 @@ def main():
         Raw(gtpu_header(rng.randrange(1 << 32), bytes(inner_ip("v4", "udp")))), length=200)
     add("vxlan-past-window", under / UDP(sport=high_port(), dport=4789) / VXLAN(vni=3) /
         l2([]) / inner_ip("v4", "tcp"), length=200)
+
+    # GTP-U whose second extension header names a third
+    for inner_kind in ("v4", "v6"):
+        inner = bytes(inner_ip(inner_kind, "udp"))
+        add(f"gtpu-opt1-ext3-{inner_kind}-udp", l2([]) / IP(src=ipv4(), dst=ipv4()) /
+            UDP(sport=high_port(), dport=2152) /
+            Raw(gtpu_header(rng.randrange(1 << 32), inner, True, 3)))
 
     # Write the capture and the frame names
     with open(OUTPUT, "wb") as capture:

@@ -277,6 +277,7 @@ class Model:
                 return None
             flags = self.byte(start)
             size = 8
+            next_type = 0
             if flags & 0x07:
                 size = 12
                 if not self.fits(start, size):
@@ -297,6 +298,9 @@ class Model:
                     count += 1
             fields = self.layer("gtp", start, size)
             self.set_tunnel(TUN_GTPU, self.field(fields, "gtp.teid", start + 4, 4))
+            # A third extension header ends the parse without an error
+            if next_type:
+                return None
             inner = start + size
             if not self.fits(inner, 1):
                 self.error()
