@@ -1782,6 +1782,22 @@ module tb_update;
     cmd_lpm_write(beats, 12, 0, 4, 1, 0);
     beats[0][15:8] = 8'd3;
     expect_status(beats, `DFC_ST_BAD_BEATS, "beats checked before arguments");
+    cmd_profile(beats, 0, 2, '0);
+    beats.push_back('0);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "PROFILE with 5 beats");
+
+    // Send exactly 512 beats too many, which a wrapping beat counter would miss
+    b0 = header(`DFC_OP_NOP, 1, 0);
+    beats = {b0};
+    while (beats.size() < 513) beats.push_back('0);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "NOP of 513 beats");
+    b0 = header(`DFC_OP_WC_BURST, 129, 0);
+    b0[86:80] = 7'd64;
+    beats = {b0};
+    while (beats.size() < 641) beats.push_back('0);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "burst of 64 rules in 641 beats");
+    cmd_nop(beats);
+    expect_status(beats, `DFC_ST_OK, "NOP after the long commands");
     drain();
     compare_tables("beat counts");
   endtask
