@@ -48,7 +48,7 @@ Missed or partly measured targets
 
 * The 95% exact fill is run in the suite (``exact_fill``) on the transmit
   instance only. Each insert takes at least two update slots, so the transmit
-  fill runs for about 211,000 cycles (12 minutes in the simulator). The
+  fill runs for about 217,000 cycles (12 minutes in the simulator on a lightly loaded machine). The
   receive fill (``+inst=rx``, about 440,000 cycles) is measured by
   ``make top-figures`` and is not in the suite.
 * ``dfc_core_rx`` missed 3,125 ps by 6,330 ps in the stitched netlist, with
