@@ -48,9 +48,9 @@ Missed or partly measured targets
 
 * The 95% exact fill is run in the suite (``exact_fill``) on the transmit
   instance only. Each insert takes at least two update slots, so the transmit
-  fill runs for about 217,000 cycles (12 minutes in the simulator on a lightly loaded machine). The
-  receive fill (``+inst=rx``, about 440,000 cycles) is measured by
-  ``make top-figures`` and is not in the suite.
+  fill runs for about 217,000 cycles (27 minutes in the simulator at a load
+  average near 45). The receive fill (``+inst=rx``, about 440,000 cycles) is
+  measured by ``make top-figures`` and is not in the suite.
 * ``dfc_core_rx`` missed 3,125 ps by 6,330 ps in the stitched netlist, with
   18,395 missed endpoints between units. Every one started at the update bus
   of ``dfc_update``, which drove about 100 pins in all four stages through
