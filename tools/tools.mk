@@ -46,11 +46,17 @@ tool-versions:
 # for OpenROAD
 PNR_LEVELS ?=
 
+# Global placement arguments of the levels that place macros. laypnr's placer
+# checks the routes and swells cells even when not asked, and on the transmit
+# stage it was still doing so after 55 minutes, so the check is left out there.
+DFC_ROUTER_PLACE_ARGS = -skip_routability
+
 .PHONY: pnr
 pnr:
 	@command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) is not installed"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no flow in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
-	OPENROAD_EXE=$$(command -v $(PNR)) pnr/run.sh $(BUILD)/pnr $(PNR_LEVELS)
+	OPENROAD_EXE=$$(command -v $(PNR)) DFC_ROUTER_PLACE_ARGS="$(DFC_ROUTER_PLACE_ARGS)" \
+	  pnr/run.sh $(BUILD)/pnr $(PNR_LEVELS)
 
 # Hierarchical synthesis
 #
