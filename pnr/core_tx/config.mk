@@ -24,6 +24,7 @@ export PLACE_DENSITY = 0.60
 # Place by wirelength alone and repair timing after placement, as in the stage
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+export GLOBAL_PLACEMENT_ARGS = $(DFC_ROUTER_PLACE_ARGS)
 
 # Reach the stage from M8 and the SRAM macros from M5
 export PDN_TCL = $(DFC_PNR_DIR)/pdn_blocks.tcl

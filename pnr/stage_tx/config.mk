@@ -23,6 +23,9 @@ export PLACE_DENSITY = 0.60
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
+# Leave out the router's own route checks in global placement (tools/tools.mk)
+export GLOBAL_PLACEMENT_ARGS = $(DFC_ROUTER_PLACE_ARGS)
+
 # Reach the segment columns from M7 and the SRAM macros from M5
 export PDN_TCL = $(DFC_PNR_DIR)/pdn_blocks.tcl
 
