@@ -140,6 +140,10 @@ proto_v6_vxlan    TCP inside IPv6 VXLAN over IPv6, whose inner TCP header ends
                   past the window, beside frames that differ in one point
                   (an outer IPv4 header, UDP or ICMPv6 inside, an outer VLAN
                   tag), with exact flows, rules and RSS over the inner tuple.
+tunnel_ports      VXLAN, GENEVE and GTP-U on their reset ports, on moved ports,
+                  on ports written by their low byte alone and on their reset
+                  ports again, with plain UDP on every port that a tunnel has
+                  left or will take. GRE with and without its key and checksum.
 ================  ===============================================================
 
 Random policy

@@ -598,7 +598,7 @@ void PathTest::run() {
       r.walk(c);
       const std::vector<size_t> path = r.path(c);
       const size_t alone = static_cast<size_t>(bench_.rng() % path.size());
-      fill_.flows[w][0] = {path[alone]};
+      fill_.flows[w][0].assign(1, path[alone]);
       fill_.flows[w][1].clear();
       for (size_t d = 0; d < path.size(); ++d)
         if (d != alone) fill_.flows[w][1].push_back(path[d]);
@@ -1260,6 +1260,218 @@ void ProtoTest::run() {
   }
 }
 
+// Tunnels on moved UDP ports, and GRE with and without its key
+
+const int kTunnelGroup = 1;
+const uint32_t kGreKey = 0x00C0FFEE;
+
+// One kind of frame: a tunnel on a UDP port (GRE takes none), or plain UDP to a port
+struct PortKind {
+  const char* name;
+  int tunnel;
+  uint16_t port;
+  bool gre_key;
+  bool gre_checksum;
+  int queue;  // 0 for the marking default
+};
+
+class TunnelPortTest {
+ public:
+  explicit TunnelPortTest(Bench& bench) : bench_(bench) {}
+  void run();
+
+ private:
+  Bench& bench_;
+  std::vector<int> which_;
+  std::vector<PortKind> kinds_;
+  std::map<int, size_t> frame_kind_[2];
+  std::vector<int> seen_[2];
+  int wrong_[2] = {0, 0};
+
+  PacketSpec frame_of(const PortKind& k);
+  void write_ports(uint16_t vxlan, uint16_t geneve, uint16_t gtpu);
+  void send_kinds(const char* what, const std::vector<PortKind>& kinds);
+};
+
+PacketSpec TunnelPortTest::frame_of(const PortKind& k) {
+  PacketSpec s;
+  s.ip.version = bench_.rng() % 2 ? 4 : 6;
+  s.ip.src[15] = 1;
+  s.ip.dst[15] = 2;
+  s.l4.type = DEF_L4_UDP;
+  s.l4.sport = static_cast<uint16_t>(49152 + bench_.rng() % 16384);
+  s.l4.dport = k.port;
+  if (k.tunnel) {
+    TunnelSpec& t = s.tunnel;
+    t.type = k.tunnel;
+    t.udp_port = k.port;
+    t.id = k.tunnel == DEF_TUN_GRE ? kGreKey : static_cast<uint32_t>(bench_.rng() & 0xFFFFFF);
+    t.gre_key = k.gre_key;
+    t.gre_checksum = k.gre_checksum;
+    t.inner = k.tunnel == DEF_TUN_VXLAN ? INNER_ETH : INNER_IPV4;
+    s.inner_ip.version = 4;
+    s.inner_ip.src[15] = 3;
+    s.inner_ip.dst[15] = 4;
+    s.inner_l4.type = DEF_L4_TCP;
+    s.inner_l4.sport = static_cast<uint16_t>(bench_.rng());
+    s.inner_l4.dport = 80;
+  }
+  return s;
+}
+
+// Write the three ports and wait past the 32 cycles after the last B response
+void TunnelPortTest::write_ports(uint16_t vxlan, uint16_t geneve, uint16_t gtpu) {
+  for (int w : which_) {
+    bench_.write(w, DFC_REG_VXLAN_PORT, vxlan);
+    bench_.write(w, DFC_REG_GENEVE_PORT, geneve);
+    bench_.write(w, DFC_REG_GTPU_PORT, gtpu);
+    bench_.check_reg(w, DFC_REG_VXLAN_PORT, vxlan, "VXLAN_PORT");
+    bench_.check_reg(w, DFC_REG_GENEVE_PORT, geneve, "GENEVE_PORT");
+    bench_.check_reg(w, DFC_REG_GTPU_PORT, gtpu, "GTPU_PORT");
+  }
+  bench_.run(2 * DEF_SLOT_FRAME);
+}
+
+// Every kind on both ports, looked up after the queues drain
+void TunnelPortTest::send_kinds(const char* what, const std::vector<PortKind>& kinds) {
+  std::printf("%s\n", what);
+  const size_t first = kinds_.size();
+  kinds_.insert(kinds_.end(), kinds.begin(), kinds.end());
+  for (int w : which_) {
+    seen_[w].resize(kinds_.size(), 0);
+    for (int round = 0; round < 4; ++round)
+      for (int p = 0; p < 2; ++p)
+        for (size_t k = first; k < kinds_.size(); ++k) {
+          const Frame fr = bench_.make_frame(frame_of(kinds_[k]));
+          frame_kind_[w][fr.id] = k;
+          bench_.inst[w]->send(fr, p);
+        }
+  }
+  bench_.drain();
+  for (int w : which_)
+    for (size_t k = first; k < kinds_.size(); ++k) {
+      std::printf("%s: %-40s %d of 8 as specified\n", bench_.inst[w]->name, kinds_[k].name,
+                  seen_[w][k]);
+      if (seen_[w][k] != 8)
+        bench_.error(std::string(bench_.inst[w]->name) + ": " + kinds_[k].name + " " + what);
+    }
+}
+
+void TunnelPortTest::run() {
+  bench_.power_up();
+  bench_.watchdog = bench_.cycle + 100000;
+  which_ = instances_of(bench_);
+
+  // A rule per tunnel type, and GRE without its key on a zero tunnel ID
+  for (int w : which_) {
+    Instance& in = *bench_.inst[w];
+    Driver& d = *in.driver;
+    for (int p = 0; p < 2; ++p) bench_.set_port_config(w, p, kTunnelGroup, 80 + p);
+    d.declare_prefix(F_TUN_ID, u128(0), 32);
+    d.define_group(0, kTunnelGroup, {F_TUN_TYPE, F_TUN_ID}, {}, false);
+    d.add_rule(0, kTunnelGroup, 1,
+               {pred_value(F_TUN_TYPE, DEF_TUN_GRE, 0xFF), pred_prefix(F_TUN_ID, u128(0), 32)},
+               queue_action(13));
+    d.add_rule(0, kTunnelGroup, 2, {pred_value(F_TUN_TYPE, DEF_TUN_GRE, 0xFF)}, queue_action(14));
+    d.add_rule(0, kTunnelGroup, 3, {pred_value(F_TUN_TYPE, DEF_TUN_GENEVE, 0xFF)},
+               queue_action(10));
+    d.add_rule(0, kTunnelGroup, 4, {pred_value(F_TUN_TYPE, DEF_TUN_GTPU, 0xFF)}, queue_action(11));
+    d.add_rule(0, kTunnelGroup, 5, {pred_value(F_TUN_TYPE, DEF_TUN_VXLAN, 0xFF)},
+               queue_action(12));
+    d.set_default(0, kTunnelGroup, mark_action(kMissMark));
+    d.flush();
+    d.commit(0);
+    in.flush_driver();
+
+    // The tunnel flag and the rule hit follow the kind; the bench checks the whole record
+    in.on_result = [this, w](const Expected& e, const Result& got) {
+      const auto it = frame_kind_[w].find(e.frame_id);
+      if (it == frame_kind_[w].end()) return;
+      const PortKind& k = kinds_[it->second];
+      const bool tunnel = got.flags >> DEF_RF_TUNNEL & 1;
+      bool right = tunnel == (k.tunnel != 0) && !(got.flags >> DEF_RF_PARSE_ERR & 1);
+      if (k.queue)
+        right = right && got.fate == DFC_RFATE_QUEUE && got.queue == k.queue && !got.mark_v;
+      else
+        right = right && got.mark_v && got.mark == static_cast<uint32_t>(kMissMark);
+      if (right)
+        ++seen_[w][it->second];
+      else if (++wrong_[w] <= 8)
+        std::printf("%s: %s got %s\n", bench_.inst[w]->name, k.name, got.str().c_str());
+    };
+  }
+  bench_.wait_until(
+      [&] {
+        for (int w : which_)
+          if (!bench_.inst[w]->ring.idle()) return false;
+        return true;
+      },
+      20000, "the rules");
+
+  const uint16_t vxlan = DFC_VXLAN_PORT_RESET;
+  const uint16_t geneve = DFC_GENEVE_PORT_RESET;
+  const uint16_t gtpu = DFC_GTPU_PORT_RESET;
+  const uint16_t moved[3] = {4790, 6082, 2153};
+  const std::vector<PortKind> gre = {
+      {"gre with key", DEF_TUN_GRE, 0, true, false, 14},
+      {"gre without key", DEF_TUN_GRE, 0, false, false, 13},
+      {"gre with checksum, without key", DEF_TUN_GRE, 0, false, true, 13},
+      {"gre with checksum and key", DEF_TUN_GRE, 0, true, true, 14},
+  };
+  send_kinds("tunnels on the ports after reset, plain UDP on the moved ones",
+             {{"vxlan on its reset port", DEF_TUN_VXLAN, vxlan, false, false, 12},
+              {"geneve on its reset port", DEF_TUN_GENEVE, geneve, false, false, 10},
+              {"gtpu on its reset port", DEF_TUN_GTPU, gtpu, false, false, 11},
+              {"udp on the port vxlan will take", 0, moved[0], false, false, 0},
+              {"udp on the port geneve will take", 0, moved[1], false, false, 0},
+              {"udp on the port gtpu will take", 0, moved[2], false, false, 0}});
+  send_kinds("gre with and without its key", gre);
+
+  std::printf("move every tunnel port\n");
+  write_ports(moved[0], moved[1], moved[2]);
+  send_kinds("tunnels on the moved ports, plain UDP on the reset ones",
+             {{"vxlan on its moved port", DEF_TUN_VXLAN, moved[0], false, false, 12},
+              {"geneve on its moved port", DEF_TUN_GENEVE, moved[1], false, false, 10},
+              {"gtpu on its moved port", DEF_TUN_GTPU, moved[2], false, false, 11},
+              {"udp on the vxlan reset port", 0, vxlan, false, false, 0},
+              {"udp on the geneve reset port", 0, geneve, false, false, 0},
+              {"udp on the gtpu reset port", 0, gtpu, false, false, 0}});
+
+  // A write with one byte strobe changes only the low byte of the port
+  std::printf("write the low byte of each port alone\n");
+  const uint16_t low[3] = {static_cast<uint16_t>((moved[0] & 0xFF00) | 0x5A),
+                           static_cast<uint16_t>((moved[1] & 0xFF00) | 0xA5),
+                           static_cast<uint16_t>((moved[2] & 0xFF00) | 0x3C)};
+  for (int w : which_) {
+    bench_.write(w, DFC_REG_VXLAN_PORT, 0xFFFF005Au, 0x1);
+    bench_.write(w, DFC_REG_GENEVE_PORT, 0xFFFF00A5u, 0x1);
+    bench_.write(w, DFC_REG_GTPU_PORT, 0xFFFF003Cu, 0x1);
+    bench_.check_reg(w, DFC_REG_VXLAN_PORT, low[0], "VXLAN_PORT");
+    bench_.check_reg(w, DFC_REG_GENEVE_PORT, low[1], "GENEVE_PORT");
+    bench_.check_reg(w, DFC_REG_GTPU_PORT, low[2], "GTPU_PORT");
+  }
+  bench_.run(2 * DEF_SLOT_FRAME);
+  send_kinds("tunnels on the ports written by their low byte",
+             {{"vxlan on its low-byte port", DEF_TUN_VXLAN, low[0], false, false, 12},
+              {"geneve on its low-byte port", DEF_TUN_GENEVE, low[1], false, false, 10},
+              {"gtpu on its low-byte port", DEF_TUN_GTPU, low[2], false, false, 11},
+              {"udp on the port vxlan left", 0, moved[0], false, false, 0}});
+
+  std::printf("return every tunnel port to its reset value\n");
+  write_ports(vxlan, geneve, gtpu);
+  send_kinds("tunnels on the ports after reset again",
+             {{"vxlan on its reset port again", DEF_TUN_VXLAN, vxlan, false, false, 12},
+              {"geneve on its reset port again", DEF_TUN_GENEVE, geneve, false, false, 10},
+              {"gtpu on its reset port again", DEF_TUN_GTPU, gtpu, false, false, 11},
+              {"udp on the port geneve left", 0, moved[1], false, false, 0}});
+
+  for (int w : which_) {
+    bench_.inst[w]->on_result = nullptr;
+    if (wrong_[w]) bench_.error(std::string(bench_.inst[w]->name) + ": results not as specified");
+    bench_.check_stats(w);
+  }
+}
+
 }  // namespace
 
 void test_exact_paths(Bench& bench) {
@@ -1277,6 +1489,11 @@ void test_proto_v6_vxlan(Bench& bench) {
   test.run();
 }
 
+void test_tunnel_ports(Bench& bench) {
+  TunnelPortTest test(bench);
+  test.run();
+}
+
 bool run_fcov_test(Bench& bench, const std::string& name) {
   if (name == "exact_paths")
     test_exact_paths(bench);
@@ -1284,6 +1501,8 @@ bool run_fcov_test(Bench& bench, const std::string& name) {
     test_stash_stages(bench);
   else if (name == "proto_v6_vxlan")
     test_proto_v6_vxlan(bench);
+  else if (name == "tunnel_ports")
+    test_tunnel_ports(bench);
   else
     return false;
   return true;
