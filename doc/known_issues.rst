@@ -118,7 +118,16 @@ Weaknesses
 * ``exact_path8`` fills every lookup slot of both ports with the eight flows
   of the path in turn, so each moved flow is looked up on one slot in eight
   of each port rather than on every slot. A single flow on every slot of its
-  port while it moves is covered by ``exact_fill`` only.
+  port while it moves is covered by ``exact_fill`` and by ``exact_paths``,
+  which looks up one moved flow alone on port 0 during each walk.
+* In the chains of ``exact_paths`` every way of a full bucket leads to the
+  same next bucket, so the search never chooses between branches on its paths
+  of five to seven moves. The order in which the search takes several
+  branches is checked only through the random fills of ``exact_fill`` and
+  ``random_policy``, whose paths are shorter.
+* The keys of ``stash_stages`` share both buckets in their stage, so each of
+  its stash entries comes from a search that reads only the key's own two
+  buckets.
 * ``exact_path8`` sees the displacement search only through its outcome (the
   completion's place, the place each moved flow's delete reports, the hits
   and the stash count), not through the order in which buckets are read.
