@@ -243,9 +243,9 @@ so it is checked in the simulation tests as well.
 because an induction proof runs its base case and its induction step as two
 processes. Each line gives the proof's wall-clock and processor time. Run as
 ``taskset -c 6,7 make formal`` on two cores of the shared machine at a load
-average near 38, the 14 proofs took 2 minutes 33 seconds in all and 113 s of
-processor time. The longest were ``dfc_meter`` (37.5 s, 25.1 s of processor
-time) and ``dfc_exact`` (36.3 s, 30.3 s).
+average near 30, the 16 proofs took 2 minutes 56 seconds in all and 161 s of
+processor time. The longest were ``dfc_exact`` (36.3 s, 34.6 s of processor
+time) and ``dfc_meter`` (30.9 s, 28.2 s).
 
 The header queue is proved twice. In ``any_pop`` the port's slot may come in
 any cycle. In ``slot_pace`` the port is given a slot at least once in every
