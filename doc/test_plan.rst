@@ -85,11 +85,13 @@ exact_path8       On both instances, an insert whose displacement path is
                   with every earlier flow still hitting with its own action.
 exact_paths       On both instances, inserts whose displacement paths are
                   exactly five, six and seven moves, each held to a plan made
-                  from the search order of the specification. While each insert
-                  runs, one moved flow is looked up alone in every slot of port
-                  0, and the others and the new key in every slot of port 1.
-                  Deletes then report each moved flow's new place.
-                  ``+moves=N`` runs one length.
+                  from the search order of the specification. The receive
+                  instance builds them in stages 0, 1 and 2, reached through
+                  defaults that jump, and the transmit instance in its one
+                  stage. While each insert runs, one moved flow is looked up
+                  alone in every slot of port 0, and the others and the new
+                  key in every slot of port 1. Deletes then report each moved
+                  flow's new place. ``+moves=N`` runs one length in stage 0.
 exact_fill        Seeded random flows to 95% of an instance's exact places
                   (transmit in the suite, ``+inst=rx`` for receive) with no
                   refusal and the stash never over 16, and flows looked up on

@@ -308,13 +308,13 @@ class SlotFill {
 
 // Displacement paths
 
-const int kPathStage = 0;
 const int kPathGroup = 2;
 
 // A chain of full buckets that alternate between the tables, each way's entry leading to the
 // next level's bucket, with an empty bucket at the far end. The key's other bucket is full of
 // entries that lead back to level 0, so the search has one way out.
 struct Chain {
+  int stage = 0;
   int length = 0;
   std::vector<int> table;   // by level; level length is the free bucket, in table 1
   std::vector<int> bucket;  // by level
@@ -353,14 +353,16 @@ struct Chain {
 
 struct PathFlow {
   Flow flow;
+  int stage = 0;
   bool stored = false;
   bool live = false;  // stored and committed, so every lookup hits
 };
 
 class PathRun {
  public:
-  PathRun(Bench& bench, Instance& in)
-      : bench_(bench), in_(in), keys_(in, kPathStage, kPathGroup) {}
+  PathRun(Bench& bench, Instance& in) : bench_(bench), in_(in) {
+    for (int s = 0; s < in.stages; ++s) keys_.emplace_back(new KeySearch(in, s, kPathGroup));
+  }
 
   Bench& bench_;
   Instance& in_;
@@ -372,6 +374,7 @@ class PathRun {
 
   Action action_of(size_t index) const { return queue_action(1 + static_cast<int>(index % 4000)); }
 
+  // The chains take the stages in turn
   void plan(const std::vector<int>& lengths) {
     std::vector<int> free_buckets[2];
     for (int t = 0; t < 2; ++t) {
@@ -380,29 +383,35 @@ class PathRun {
     }
     for (int length : lengths) {
       Chain c;
+      c.stage = static_cast<int>(chains.size()) % in_.stages;
       c.plan(length, free_buckets);
+      KeySearch& keys = *keys_[static_cast<size_t>(c.stage)];
       for (int d = 0; d < length; ++d) {
         const std::pair<int, int> pair = c.level_pair(d);
-        keys_.want(pair.first, pair.second, kWays);
+        keys.want(pair.first, pair.second, kWays);
       }
-      keys_.want(c.key_bucket[0], c.key_bucket[1], kWays + 1);
+      keys.want(c.key_bucket[0], c.key_bucket[1], kWays + 1);
       chains.push_back(c);
+      used_[c.stage] = true;
     }
   }
 
-  void find_keys(uint32_t base) { keys_.run(base); }
+  void find_keys(uint32_t base) {
+    for (const auto& u : used_)
+      keys_[static_cast<size_t>(u.first)]->run(base + static_cast<uint32_t>(u.first) * 0x02000000u);
+  }
 
   // Queue one insert, holding the model's predicted completion to the planned one
-  size_t insert(const char* what, const Flow& f, uint32_t info) {
+  size_t insert(const char* what, int stage, const Flow& f, uint32_t info) {
     const size_t index = flows.size();
-    in_.driver->add_flow(kPathStage, kPathGroup, flow_bytes(f), action_of(index));
+    in_.driver->add_flow(stage, kPathGroup, flow_bytes(f), action_of(index));
     check_planned(what, DEF_ST_OK, info);
-    flows.push_back(PathFlow{f, true, false});
+    flows.push_back(PathFlow{f, stage, true, false});
     return index;
   }
 
   void remove(const char* what, size_t index, uint32_t info) {
-    in_.driver->delete_flow(kPathStage, kPathGroup, flow_bytes(flows[index].flow));
+    in_.driver->delete_flow(flows[index].stage, kPathGroup, flow_bytes(flows[index].flow));
     check_planned(what, DEF_ST_OK, info);
     flows[index].stored = false;
   }
@@ -411,37 +420,40 @@ class PathRun {
   // bucket, then the side bucket
   void build() {
     for (Chain& c : chains) {
+      KeySearch& keys = *keys_[static_cast<size_t>(c.stage)];
       for (int d = c.length - 1; d >= 0; --d) {
         const std::pair<int, int> pair = c.level_pair(d);
         for (int w = 0; w < kWays; ++w)
-          c.stored[d].push_back(insert("a chain insert", keys_.take(pair.first, pair.second),
+          c.stored[d].push_back(insert("a chain insert", c.stage,
+                                       keys.take(pair.first, pair.second),
                                        place_info(c.table[d], w, c.bucket[d])));
       }
       for (int w = 0; w < kWays; ++w)
-        c.side.push_back(insert("a side bucket insert",
-                                keys_.take(c.key_bucket[0], c.key_bucket[1]),
+        c.side.push_back(insert("a side bucket insert", c.stage,
+                                keys.take(c.key_bucket[0], c.key_bucket[1]),
                                 place_info(c.side_table, w, c.side_bucket)));
     }
   }
 
   // Insert the key that walks a chain; the model must plan the same moves from the free end
   void walk(Chain& c) {
-    const Flow key = keys_.take(c.key_bucket[0], c.key_bucket[1]);
-    c.key = insert("the insert that walks the chain", key, place_info(c.table[0], 0, c.bucket[0]));
+    const Flow key = keys_[static_cast<size_t>(c.stage)]->take(c.key_bucket[0], c.key_bucket[1]);
+    c.key = insert("the insert that walks the chain", c.stage, key,
+                   place_info(c.table[0], 0, c.bucket[0]));
     const MoverOutcome& out = in_.core.last_insert();
     bool planned = out.moves.size() == static_cast<size_t>(c.length);
     for (size_t i = 0; planned && i < out.moves.size(); ++i) {
       const int from = c.length - 1 - static_cast<int>(i);
       const MoverMove& m = out.moves[i];
-      const Bits& moved = in_.core.exact_key(kPathStage, m.id);
+      const Bits& moved = in_.core.exact_key(c.stage, m.id);
       const Flow& f = flows[c.stored[from][0]].flow;
-      planned = moved == in_.driver->flow_key(kPathStage, kPathGroup, flow_bytes(f)) &&
+      planned = moved == in_.driver->flow_key(c.stage, kPathGroup, flow_bytes(f)) &&
                 m.from.table == c.table[from] && m.from.bucket == c.bucket[from] &&
                 m.from.way == 0 && m.to.table == c.table[from + 1] &&
                 m.to.bucket == c.bucket[from + 1] && m.to.way == 0;
     }
-    std::printf("%s: the model moves %zu flows for a chain of %d, %s the plan\n", in_.name,
-                out.moves.size(), c.length, planned ? "as in" : "not as in");
+    std::printf("%s: the model moves %zu flows for a chain of %d in stage %d, %s the plan\n",
+                in_.name, out.moves.size(), c.length, c.stage, planned ? "as in" : "not as in");
     if (!planned) bench_.error(std::string(in_.name) + ": the model's path differs from the plan");
   }
 
@@ -474,7 +486,8 @@ class PathRun {
   }
 
  private:
-  KeySearch keys_;
+  std::vector<std::unique_ptr<KeySearch>> keys_;  // by stage
+  std::map<int, bool> used_;                      // stages that hold a chain
 
   void check_planned(const char* what, int status, uint32_t info) {
     const Completion& want = in_.driver->out.back().expected;
@@ -559,8 +572,12 @@ void PathTest::run() {
   for (int w : which_) {
     Instance& in = *bench_.inst[w];
     for (int p = 0; p < 2; ++p) bench_.set_port_config(w, p, kPathGroup, 40 + p);
-    in.driver->define_group(kPathStage, kPathGroup, {}, five_tuple(), true);
-    in.driver->set_default(kPathStage, kPathGroup, mark_action(kMissMark));
+    for (int s = 0; s < in.stages; ++s) {
+      const bool last = s + 1 == in.stages;
+      in.driver->define_group(s, kPathGroup, {}, five_tuple(), true);
+      in.driver->set_default(s, kPathGroup,
+                             last ? mark_action(kMissMark) : jump_action(s + 1, kPathGroup));
+    }
     in.driver->flush();
     runs_[w].reset(new PathRun(bench_, in));
     in.on_result = [this, w](const Expected& e, const Result& got) {
