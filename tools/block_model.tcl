@@ -20,7 +20,9 @@ foreach model [split [string trim $::env(MODEL_BELOW)]] {
 }
 
 # Link, constrain and write the model
-read_verilog $netlist
+foreach file $netlist {
+  read_verilog $file
+}
 link_design $top
 read_sdc $sdc
 write_timing_model -library_name $top -cell_name $top $out

@@ -2,6 +2,7 @@
 """Hierarchical synthesis of the block with gatesyn."""
 
 import argparse
+import concurrent.futures
 import hashlib
 import json
 import os
@@ -81,9 +82,45 @@ def children(blocks, unit_dir):
     return found
 
 
+def block_sources(blocks, block, sources):
+    """The files that a block's own netlist depends on.
+
+    These are the include files, the file of its module, the files of the
+    modules it instantiates below it, and for each child block only the file
+    that declares the child's ports.
+    """
+    defined = {}
+    texts = {}
+    for path in sources:
+        if not path.endswith((".v", ".sv")) or "/include/" in path:
+            continue
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", open(path).read(), flags=re.S)
+        texts[path] = text
+        for module in re.findall(r"^\s*module\s+(\w+)", text, re.M):
+            defined[module] = path
+    boxes = {other["module"] for other in blocks.values()} - {block["module"]}
+    needed = [path for path in sources if "/include/" in path]
+    queue = [block["module"]]
+    seen = set()
+    while queue:
+        module = queue.pop(0)
+        if module in seen or module not in defined:
+            continue
+        seen.add(module)
+        path = defined[module]
+        if path not in needed:
+            needed.append(path)
+        if module in boxes:
+            continue
+        words = set(re.findall(r"\b(\w+)\b", texts[path]))
+        queue.extend(sorted(words & (set(defined) - seen)))
+    return needed
+
+
 def stamp(args, block, sources):
     digest = hashlib.sha256()
-    for path in [args.file_list, args.sdc, args.blocks, os.path.join(TOOLS, "synth_unit.tcl")] + sources:
+    for path in [args.sdc, os.path.join(TOOLS, "synth_unit.tcl")] + block_sources(args.blocks_table, block, sources):
+        digest.update(path.encode())
         with open(path, "rb") as handle:
             digest.update(handle.read())
     digest.update(json.dumps(block, sort_keys=True).encode())
@@ -138,8 +175,12 @@ def synthesize(args, blocks, name, sources):
 
 
 def peak_memory(unit_dir):
+    return peak_memory_file(os.path.join(unit_dir, "time.txt"))
+
+
+def peak_memory_file(path):
     try:
-        with open(os.path.join(unit_dir, "time.txt")) as handle:
+        with open(path) as handle:
             for line in handle:
                 if "Maximum resident set size" in line:
                     return int(line.split(":")[1]) * 1000
@@ -174,16 +215,23 @@ def rename(args, blocks, name):
 
 
 def walk(args, blocks, top, sources):
-    """Synthesize top down, so that each parent names the parameters of its children."""
+    """Synthesize top down, so that each parent names the parameters of its children.
+
+    The blocks of one level are independent, so up to --jobs of them run at
+    once.
+    """
     tree = {}
-    queue = [top]
-    while queue:
-        name = queue.pop(0)
-        if name in tree:
-            continue
-        synthesize(args, blocks, name, sources)
-        tree[name] = rename(args, blocks, name)
-        queue.extend(tree[name])
+    level = [top]
+    while level:
+        level = [name for name in dict.fromkeys(level) if name not in tree]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for future in [pool.submit(synthesize, args, blocks, name, sources) for name in level]:
+                future.result()
+        following = []
+        for name in level:
+            tree[name] = rename(args, blocks, name)
+            following.extend(tree[name])
+        level = following
     return tree
 
 
@@ -341,30 +389,61 @@ def descendant_pids(root):
 
 
 def block_model(args, blocks, tree, name, models_dir):
-    """Extract the timing model of a block from its whole netlist."""
+    """Extract the timing model of a block from its whole netlist.
+
+    A block that is itself timed with the models of its own children is
+    modelled from the netlist with those models in place.
+    """
     os.makedirs(models_dir, exist_ok=True)
     lib = os.path.join(models_dir, f"{name}.lib")
-    netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
-    with open(netlist, "rb") as handle:
-        key = hashlib.sha256(handle.read()).hexdigest()
+    below = [m for m in load_models(args.models).get(name, []) if m in descendants(tree, name, False, blocks)]
+    below_libs = [block_model(args, blocks, tree, m, models_dir) for m in below]
+    if below:
+        netlist = write_timing_netlist(args, tree, name, below,
+                                       os.path.join(args.out, "netlists", f"{name}_timing.v"))
+    else:
+        netlist = [os.path.join(args.out, "netlists", f"{name}_full.v")]
+    digest = hashlib.sha256()
+    for path in netlist + below_libs:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    key = digest.hexdigest()
     key_path = lib + ".key"
     if os.path.exists(lib) and os.path.exists(key_path) and open(key_path).read() == key:
         log(f"{name}: its timing model is up to date")
         return lib
-    env = dict(os.environ, MODEL_TOP=name, MODEL_NETLIST=netlist, MODEL_SDC=args.model_sdc,
-               MODEL_LIB=lib + ".part", MODEL_BELOW="")
-    log(f"{name}: extracting its timing model")
+    env = dict(os.environ, MODEL_TOP=name, MODEL_NETLIST=" ".join(netlist), MODEL_SDC=args.model_sdc,
+               MODEL_LIB=lib + ".part", MODEL_BELOW=" ".join(below_libs))
+    how = f" with the models of {', '.join(below)}" if below else ""
+    log(f"{name}: extracting its timing model{how}")
     start = time.time()
     status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(models_dir, f"{name}.time"),
                          "laypnr", "-no_init", "-exit", os.path.join(TOOLS, "block_model.tcl")],
-                        os.path.join(models_dir, f"{name}.log"), env)
+                        os.path.join(models_dir, f"{name}.log"), env, limit=args.mem_limit * 1e9)
     if status != 0 or not os.path.exists(lib + ".part"):
         sys.exit(f"synth-block: the model of {name} failed, see {models_dir}/{name}.log")
     os.replace(lib + ".part", lib)
     with open(key_path, "w") as handle:
         handle.write(key)
-    log(f"{name}: model written in {time.time() - start:.0f} s")
+    log(f"{name}: model written in {time.time() - start:.0f} s, peak {peak_memory_file(os.path.join(models_dir, f'{name}.time')) / 1e9:.2f} GB")
     return lib
+
+
+def build_models(args, blocks, tree, names, models_dir):
+    """Extract the models of several blocks, up to --jobs at once.
+
+    The models that these blocks are extracted with come first, one at a
+    time, so that no two runs write the same model.
+    """
+    table = load_models(args.models)
+    below = []
+    for name in names:
+        below += [m for m in table.get(name, []) if m in descendants(tree, name, False, blocks)]
+    for name in dict.fromkeys(below):
+        block_model(args, blocks, tree, name, models_dir)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(block_model, args, blocks, tree, name, models_dir) for name in dict.fromkeys(names)]
+        return [future.result() for future in futures]
 
 
 def parse_misses(path):
@@ -433,7 +512,7 @@ def time_blocks(args, blocks, tree, top):
         if args.levels and name not in args.levels.split(","):
             continue
         use = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
-        libs = [block_model(args, blocks, tree, m, models_dir) for m in use]
+        libs = build_models(args, blocks, tree, use, models_dir)
         if use:
             netlist = " ".join(write_timing_netlist(
                 args, tree, name, use, os.path.join(args.out, "netlists", f"{name}_timing.v")))
@@ -484,6 +563,109 @@ def time_blocks(args, blocks, tree, top):
         results[name] = {"models": use, "peak": peak, "misses": len(misses), "inter_unit": crossing}
         log(f"{name}: {len(misses)} missed endpoints, {crossing} between blocks, "
             f"{time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB; see timing/{name}")
+    return results
+
+
+def model_lef(lib, lef):
+    """An abstract for a block model, so that the router can link it unplaced.
+
+    The pins carry no real place: the netlist is buffered and timed without
+    placement, where only the pins' names and directions count.
+    """
+    text = open(lib).read()
+    cell = re.search(r'cell \("?(\w+)"?\)', text).group(1)
+    area = float(re.search(r"area : ([0-9.]+);", text).group(1))
+    side = max(1.0, round(area ** 0.5, 3))
+    pins = re.findall(r'pin ?\("([^"]+)"\) \{\s*direction : (\w+);', text)
+    lines = ["VERSION 5.8 ;", "BUSBITCHARS \"[]\" ;", "DIVIDERCHAR \"/\" ;", "",
+             f"MACRO {cell}", "  CLASS BLOCK ;", "  ORIGIN 0 0 ;", f"  SIZE {side} BY {side} ;"]
+    for name, direction in pins:
+        lines += [f"  PIN {name}", f"    DIRECTION {direction.upper()} ;", "    USE SIGNAL ;",
+                  "    PORT", "      LAYER M4 ;", "        RECT 0 0 0.024 0.024 ;", "    END", f"  END {name}"]
+    lines += [f"END {cell}", "", "END LIBRARY", ""]
+    with open(lef, "w") as handle:
+        handle.write("\n".join(lines))
+    return lef
+
+
+def repair_blocks(args, blocks, tree, top):
+    """Time each macro with the router before and after buffering its own nets.
+
+    The macros below a level are placed in it as hard blocks, so each level
+    is buffered with their models and the nets inside them are left to the
+    level below.
+    """
+    models_dir = os.path.join(args.out, "models")
+    results = {}
+    for name in post_order(tree, top, set()):
+        if blocks[name]["kind"] != "macro":
+            continue
+        if args.levels and name not in args.levels.split(","):
+            continue
+        use = [child for child in tree[name] if blocks[child]["kind"] == "macro"]
+        if use and own_cells(args, name)["cells"] == 0 and all(blocks[c]["kind"] == "macro" for c in tree[name]):
+            log(f"{name}: holds no cells of its own besides its blocks, so nothing is buffered")
+            continue
+        libs = build_models(args, blocks, tree, use, models_dir)
+        lefs = [model_lef(lib, lib[:-4] + ".lef") for lib in libs]
+        if use:
+            netlist = write_timing_netlist(args, tree, name, use,
+                                           os.path.join(args.out, "netlists", f"{name}_timing.v"))
+        else:
+            netlist = [os.path.join(args.out, "netlists", f"{name}_full.v")]
+        out_dir = os.path.join(args.out, "timing", name, "repair")
+        if os.path.exists(out_dir):
+            shutil.rmtree(out_dir)
+        os.makedirs(out_dir)
+        how = f" with the models of {', '.join(use)}" if use else ""
+        log(f"{name}: buffering and timing the stitched netlist in the router{how}")
+        start = time.time()
+        env = dict(os.environ, REPAIR_TOP=name, REPAIR_NETLIST=" ".join(netlist), REPAIR_SDC=args.sdc,
+                   REPAIR_OUT=out_dir, REPAIR_MODELS=" ".join(libs), REPAIR_LEFS=" ".join(lefs))
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                             "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                             os.path.join(TOOLS, "repair_block.tcl")],
+                            os.path.join(out_dir, "repair.log"), env, limit=args.mem_limit * 1e9)
+        peak = peak_memory(out_dir)
+        figures = {}
+        for when in ("before", "after"):
+            try:
+                for line in open(os.path.join(out_dir, f"{when}_wns.rpt")):
+                    if line.startswith("worst slack"):
+                        figures[when] = float(line.split()[-1])
+            except (OSError, ValueError):
+                pass
+        if status != 0 or len(figures) != 2:
+            log(f"buffering {name} FAILED after {time.time() - start:.0f} s (exit {status}), "
+                f"see {out_dir}/repair.log")
+            results[name] = {"failed": True}
+            continue
+        log(f"{name}: router slack {figures['before']:.1f} ps as stitched, {figures['after']:.1f} ps "
+            f"after buffering, {time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB")
+
+        # Time the buffered netlist again with the wires by fan-out of the stitched timing
+        retime = os.path.join(out_dir, "synthesis")
+        os.makedirs(retime)
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(retime, "time.txt"),
+                             "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name,
+                             os.path.join(out_dir, "repaired.v"), args.sdc, retime, str(args.threads),
+                             " ".join(libs)],
+                            os.path.join(retime, "time.log"), limit=args.mem_limit * 1e9)
+        timing = read_timing_dir(retime)
+        if status != 0 or timing is None or timing[0] is None:
+            log(f"timing the buffered {name} FAILED (exit {status}), see {retime}/time.log")
+            results[name] = {"failed": True}
+            continue
+        figures["retimed"] = timing[0]
+        with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+            handle.write(f"{name}{how}\n"
+                         f"router, no wires: {figures['before']:.1f} ps as stitched, "
+                         f"{figures['after']:.1f} ps after buffering\n"
+                         f"synthesis, wires by fan-out: {timing[0]:.1f} ps after buffering, "
+                         f"{timing[1]} -> {timing[2]}\n")
+        results[name] = figures
+        log(f"{name}: {timing[0]:.1f} ps after buffering with wires by fan-out, "
+            f"{time.time() - start:.0f} s in all")
     return results
 
 
@@ -605,7 +787,10 @@ def total_cells(args, tree, name, memo):
 
 
 def read_timing(args, name):
-    folder = os.path.join(args.out, "timing", name)
+    return read_timing_dir(os.path.join(args.out, "timing", name))
+
+
+def read_timing_dir(folder):
     slack, start, end = None, "", ""
     try:
         for line in open(os.path.join(folder, "wns.rpt")):
@@ -727,11 +912,12 @@ def main():
     parser.add_argument("--sdc", default="syn/dfc_top.sdc")
     parser.add_argument("--out", required=True)
     parser.add_argument("--threads", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=1, help="synthesis runs at once")
     parser.add_argument("--models", default="syn/block_models.txt")
     parser.add_argument("--model-sdc", default="syn/block_model.sdc")
     parser.add_argument("--top", default="dfc_top", help="block to start from")
     parser.add_argument("--memory-block", default="dfc_wcam_segment", help="block whose share of the area is given")
-    parser.add_argument("--steps", default="synth,time", help="synth, time, table, equiv")
+    parser.add_argument("--steps", default="synth,time", help="synth, time, repair, table, equiv")
     parser.add_argument("--reuse", action="store_true", help="use every netlist at hand without checking its sources")
     parser.add_argument("--mem-limit", type=float, default=8.0, help="GB for one synthesis or timing run")
     parser.add_argument("--levels", default="", help="time only these macros, by name")
@@ -741,6 +927,7 @@ def main():
     args = parser.parse_args()
     steps = args.steps.split(",")
     blocks = load_blocks(args.blocks)
+    args.blocks_table = blocks
     if args.top not in blocks:
         sys.exit(f"synth-block: {args.top} is not in {args.blocks}")
     sources = read_sources(args.file_list)
@@ -759,6 +946,9 @@ def main():
     if "time" in steps:
         timed = time_blocks(args, blocks, tree, args.top)
         ok = not any(result.get("failed") for result in timed.values())
+    if "repair" in steps:
+        repaired = repair_blocks(args, blocks, tree, args.top)
+        ok = not any(result.get("failed") for result in repaired.values()) and ok
     if "table" in steps:
         ok = summary(args, blocks, tree, args.top) and ok
     if "equiv" in steps:

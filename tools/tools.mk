@@ -64,10 +64,12 @@ pnr:
 # black boxes, then the netlists are stitched and timed level by level.
 SYNTH_BLOCK_DIR ?= $(BUILD)/synth-block
 SYNTH_THREADS ?= 4
-SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS)
+SYNTH_JOBS ?= 2
+SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS) \
+	--jobs $(SYNTH_JOBS)
 
 synth-block:
-	$(SYNTH_BLOCK) --steps synth,time,table
+	$(SYNTH_BLOCK) --steps synth,time,repair,table
 
 # Prove every block's netlist against its RTL
 equiv:
