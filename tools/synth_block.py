@@ -274,8 +274,17 @@ def load_models(path):
         for line in handle:
             words = line.split("#", 1)[0].split()
             if words:
-                models[words[0]] = words[1:]
+                models[words[0]] = [word for word in words[1:] if word != "router"]
     return models
+
+
+def router_levels(path):
+    """Blocks that are timed with the router's timer, marked router in the models table."""
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle
+                if "router" in line.split("#", 1)[0].split()[1:]}
 
 
 def instance_paths(args, tree, top):
@@ -418,7 +427,8 @@ def block_model(args, blocks, tree, name, models_dir):
     log(f"{name}: extracting its timing model{how}")
     start = time.time()
     status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(models_dir, f"{name}.time"),
-                         "laypnr", "-no_init", "-exit", os.path.join(TOOLS, "block_model.tcl")],
+                         "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                         os.path.join(TOOLS, "block_model.tcl")],
                         os.path.join(models_dir, f"{name}.log"), env, limit=args.mem_limit * 1e9)
     if status != 0 or not os.path.exists(lib + ".part"):
         sys.exit(f"synth-block: the model of {name} failed, see {models_dir}/{name}.log")
@@ -526,10 +536,19 @@ def time_blocks(args, blocks, tree, top):
         for stale in ("wns.rpt", "worst_path.rpt", "misses.rpt", "power.rpt", "paths_missed.txt"):
             if os.path.exists(os.path.join(out_dir, stale)):
                 os.remove(os.path.join(out_dir, stale))
-        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
-                             "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, netlist, args.sdc,
-                             out_dir, str(args.threads), " ".join(libs)],
-                            os.path.join(out_dir, "time.log"), limit=args.mem_limit * 1e9)
+        if name in router_levels(args.models):
+            log(f"{name}: timed with the router's timer, without wires")
+            env = dict(os.environ, ROUTER_TOP=name, ROUTER_NETLIST=netlist, ROUTER_SDC=args.sdc,
+                       ROUTER_OUT=out_dir, ROUTER_MODELS=" ".join(libs))
+            status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                                 "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                                 os.path.join(TOOLS, "time_block_router.tcl")],
+                                os.path.join(out_dir, "time.log"), env, limit=args.mem_limit * 1e9)
+        else:
+            status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                                 "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, netlist, args.sdc,
+                                 out_dir, str(args.threads), " ".join(libs)],
+                                os.path.join(out_dir, "time.log"), limit=args.mem_limit * 1e9)
         peak = peak_memory(out_dir)
         if status != 0:
             log(f"timing {name} FAILED after {time.time() - start:.0f} s (exit {status}), "
@@ -825,7 +844,7 @@ def summary(args, blocks, tree, top):
     models = load_models(args.models)
     lines = ["Level table (slow corner, syn/dfc_top.sdc)", ""]
     lines.append(f"{'level':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} "
-                 f"{'slack ps':>9s}  worst path")
+                 f"{'slack ps':>9s} {'buffered':>9s}  worst path")
     status = True
     for name in post_order(tree, top, set()):
         if blocks[name]["kind"] != "macro":
@@ -841,8 +860,19 @@ def summary(args, blocks, tree, top):
         used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
         if used:
             path += f" (timed with the models of {', '.join(used)})"
+
+        # Take the slack after buffering, where the level has cells of its own to buffer
+        buffered = read_timing_dir(os.path.join(args.out, "timing", name, "repair", "synthesis"))
+        if buffered is not None and buffered[0] is not None:
+            buffered_text = f"{buffered[0]:.1f}"
+            path += f"; buffered: {buffered[1]} -> {buffered[2]}"
+        elif own_cells(args, name)["cells"] == 0:
+            buffered_text = "none"
+        else:
+            buffered_text = "missing"
+            status = False
         lines.append(f"{name:18s} {total['cells']:10d} {total['flops']:9d} {total['macros']:7d} "
-                     f"{total['area']:11.1f} {slack_text:>9s}  {path}")
+                     f"{total['area']:11.1f} {slack_text:>9s} {buffered_text:>9s}  {path}")
     lines += ["", "Unit table (each block once, without its child blocks)", ""]
     lines.append(f"{'unit':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} {'synth slack':>11s}")
     for name in post_order(tree, top, set()):
@@ -873,20 +903,34 @@ def summary(args, blocks, tree, top):
             lines.append(f"{name:18s} {segment_area(name):11.1f} of {total:11.1f} um2, "
                          f"{100 * segment_area(name) / total:5.1f} %")
     lines += ["", "Power without vectors at the clock of the constraints (W)", ""]
+    power_memo = {}
+
+    def level_power(name):
+        """A level's own estimate, with that of each modelled block added for every instance."""
+        if name in power_memo:
+            return power_memo[name]
+        if own_cells(args, name)["cells"] == 0 and blocks[name]["kind"] == "macro" and tree[name]:
+            parts = [(count, level_power(child)) for child, count in child_counts(args, tree, name).items()]
+            power_memo[name] = None if any(p is None for _, p in parts) else sum(c * p for c, p in parts)
+            return power_memo[name]
+        power = read_power(args, name)
+        used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
+        for model in used:
+            model_power = level_power(model)
+            if power is None or model_power is None:
+                power = None
+                break
+            power += instances_below(args, tree, name, model, used) * model_power
+        power_memo[name] = power
+        return power
+
     for name in post_order(tree, top, set()):
         if blocks[name]["kind"] != "macro":
             continue
-        power = read_power(args, name)
+        power = level_power(name)
         used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
-        note = ""
-        for model in used:
-            model_power = read_power(args, model)
-            count = instances_below(args, tree, name, model, used)
-            if power is not None and model_power is not None:
-                power += count * model_power
-                note = f" (with {count} x {model} from its own estimate)"
-            else:
-                power = None
+        note = "".join(f" (with {instances_below(args, tree, name, m, used)} x {m} from its own estimate)"
+                       for m in used)
         lines.append(f"{name:18s} {'missing' if power is None else f'{power:.3f}'}{note}")
     text = "\n".join(lines) + "\n"
     with open(os.path.join(args.out, f"summary_{top}.txt"), "w") as handle:

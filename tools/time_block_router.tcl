@@ -1,0 +1,54 @@
+# Slow-corner timing of a stitched netlist with the router's timer
+
+set top $::env(ROUTER_TOP)
+set netlist $::env(ROUTER_NETLIST)
+set sdc $::env(ROUTER_SDC)
+set out_dir $::env(ROUTER_OUT)
+set models [string trim $::env(ROUTER_MODELS)]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Read the slow-corner cells, macros last, then the block models
+foreach group {SIMPLE AO OA INVBUF SEQ} {
+  read_liberty [lindex [lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]] 0]
+}
+foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
+  read_liberty $lib_dir/$macro.lib
+}
+foreach model $models {
+  read_liberty $model
+}
+
+# Link from Liberty alone, which times the netlist without wires
+puts "time_block_router: $top from [llength $netlist] files, models {$models}"
+foreach file $netlist {
+  read_verilog $file
+}
+link_design $top
+read_sdc $sdc
+
+# Write the figures in the form of the synthesis timing reports
+set handle [open $out_dir/wns.rpt w]
+puts $handle "worst slack [format %.4f [worst_slack -max]]"
+puts $handle "tns [format %.4f [total_negative_slack -max]]"
+close $handle
+
+set handle [open $out_dir/worst_path.rpt w]
+foreach path [find_timing_paths -path_delay max -group_path_count 1] {
+  set end [get_full_name [get_property $path endpoint]]
+  set start [get_full_name [get_property $path startpoint]]
+  puts $handle "Endpoint $end, slack [format %.4f [get_property $path slack]]"
+  puts $handle "Startpoint $start"
+}
+close $handle
+report_checks -group_path_count 1 -fields {fanout capacitance slew} >> $out_dir/worst_path.rpt
+
+# List every missed endpoint with the start of its worst path
+set handle [open $out_dir/misses.rpt w]
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -slack_max 0] {
+  set end [get_full_name [get_property $path endpoint]]
+  set start [get_full_name [get_property $path startpoint]]
+  puts $handle "Endpoint $end, slack [format %.4f [get_property $path slack]], from $start"
+}
+close $handle
+
+puts "time_block_router: worst slack [worst_slack -max], reports in $out_dir"
