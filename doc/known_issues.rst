@@ -202,10 +202,12 @@ Weaknesses
   deletes of ``random_policy`` do not make room for later inserts.
 * ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
   bins count the sum and not one stage's stash.
-* The ``dfc_exact`` proof takes 30 s to 38 s of processor time. On the
-  shared machine at a load average near 50 one run took 118 s of wall-clock
-  time, over its 100 s limit, so ``make formal`` can still run out of time
-  where other jobs hold the cores. Pinned to two cores it took 36 s.
+* The longest proofs take 20 s to 35 s of processor time each
+  (``dfc_meter``, ``dfc_ingress_epoch``, the ``select`` task of
+  ``dfc_exact``). On the shared machine at a load average near 50, an earlier
+  single ``dfc_exact`` task of 30 s of processor time took 118 s of
+  wall-clock time, over its 100 s limit, so ``make formal`` can still run out
+  of time where other jobs hold the cores.
 * The exact table proof replaces its RAM reads and both hashes with free
   values, and the wildcard proof its stride tiles, so neither checks what the
   RAMs store or where a key hashes. The unit tests cover those.

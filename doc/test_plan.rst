@@ -245,9 +245,9 @@ so it is checked in the simulation tests as well.
 because an induction proof runs its base case and its induction step as two
 processes. Each line gives the proof's wall-clock and processor time. Run as
 ``taskset -c 6,7 make formal`` on two cores of the shared machine at a load
-average near 30, the 16 proofs took 2 minutes 56 seconds in all and 161 s of
-processor time. The longest were ``dfc_exact`` (36.3 s, 34.6 s of processor
-time) and ``dfc_meter`` (30.9 s, 28.2 s).
+average near 35, the 17 proofs took 3 minutes 23 seconds in all and 161 s of
+processor time. The longest were ``dfc_meter`` (42.5 s, 28.8 s of processor
+time) and ``dfc_ingress_epoch`` (40.7 s, 27.8 s).
 
 The header queue is proved twice. In ``any_pop`` the port's slot may come in
 any cycle. In ``slot_pace`` the port is given a slot at least once in every
@@ -303,6 +303,13 @@ harness's stages to the unit's stage 3 to 6 registers so that induction
 closes. They and the properties are checked in the cycle that they describe,
 not at the clock edge, because the proof flow registers a clocked check and
 the extra induction step took about 50 s of processor time instead of 30 s.
+The proof is split into two tasks. ``pipeline`` proves the invariants of
+stages 3 and 4 (the lookup markers, the header's key and epoch, and the stash
+compares), and ``select`` takes them as assumptions and proves the stage 5
+and 6 invariants and the properties. Because ``pipeline`` assumes nothing
+that ``select`` proves, the two together prove the same as one task. They
+took 14 s and 25 s of processor time in the run above, where the single task
+took 30 s to 35 s.
 
 The commit epoch is proved on the ingress ports by bounded model checking to
 a depth of 10 cycles from reset. The time bus never goes back, and a commit
@@ -377,13 +384,13 @@ dfc_wcam               A lookup's hit and index come from the      ``a_position_
                        lowest position whose segment hits
                        (``wc_position_lowest``)
 dfc_exact              A lookup hits exactly when an entry holds   ``hit_is_visible_match``
-                       its key and is visible in its epoch
+(``select``)           its key and is visible in its epoch
                        (``ex_hit_visible``)
 dfc_exact              A hit gives the action of the first such    ``action_of_first_visible_match``
-                       entry (table 0 ways, table 1 ways, then
+(``select``)           entry (table 0 ways, table 1 ways, then
                        the stash) (``ex_action_first_visible``)
 dfc_exact              Equal entries, such as both copies during   ``duplicate_gives_its_action``
-                       a move, give their action
+(``select``)           a move, give their action
                        (``ex_duplicate_action``)
 dfc_ingress_epoch      A header issued during a commit gets the    ``epoch_new_at_commit_time``
                        new epoch exactly when its timestamp is at

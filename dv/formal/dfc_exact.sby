@@ -1,5 +1,9 @@
 # Exact table hit select proof, with four buckets per table and free hashes and RAM reads
 
+[tasks]
+pipeline
+select
+
 [options]
 mode prove
 depth 1
@@ -8,7 +12,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -I . -G EX_BUCKETS=4 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
+pipeline: read_slang -I . -G EX_BUCKETS=4 -G SELECT=0 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
+select: read_slang -I . -G EX_BUCKETS=4 -G SELECT=1 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
 hierarchy -top dfc_exact_formal
 cutpoint -blackbox
 # Run the steps of prep but its first check, which takes minutes before the design is optimized

@@ -3,7 +3,8 @@
 `include "dfc_defs.vh"
 
 module dfc_exact_formal #(
-    parameter int EX_BUCKETS = 4
+    parameter int EX_BUCKETS = 4,
+    parameter bit SELECT     = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -161,19 +162,48 @@ module dfc_exact_formal #(
     return result;
   endfunction
 
-  // Tie the harness stages to the unit's stages so that induction closes.
-  // These and the properties below are checked in the cycle that they describe,
+  // Tie the harness stages to the unit's stages 3 and 4. The pipeline task
+  // proves these, and the select task takes them as given, which halves the
+  // longest proof. All checks are made in the cycle that they describe,
   // because a clocked check is registered by the proof flow and needs one more
   // induction step, which more than doubles the solver time.
+  logic             pipe_slots;
+  logic             pipe_lookup;
+  logic             pipe_header;
+  logic [STASH-1:0] pipe_stash_compare;
+
+  assign pipe_slots = !(u_exact.s3_lookup_reg && (|u_exact.s3_op_reg));
+  assign pipe_lookup = lookup_reg == {u_exact.s4_lookup_reg, u_exact.s3_lookup_reg};
+  assign pipe_header =
+      (!lookup_reg[1] ||
+       ((key_reg[1] == u_exact.s3_key_reg) && (epoch_reg[1] == u_exact.s3_epoch_reg))) &&
+      (!lookup_reg[2] ||
+       ((key_reg[2] == u_exact.s4_key_reg) && (epoch_reg[2] == u_exact.s4_epoch_reg)));
+
+  always @(*) begin
+    for (int entry = 0; entry < STASH; entry++) begin
+      pipe_stash_compare[entry] = !lookup_reg[2] ||
+          (u_exact.u_stash.key_equal_reg[entry] ==
+           (u_exact.stash_entries[entry*ENTRY_W+`DFC_EXE_KEY+:KEY_W] == key_reg[2]));
+    end
+  end
+
   always @(*) begin
     if (!rst) begin
-      ex_inv_slots : assert (!(u_exact.s3_lookup_reg && (|u_exact.s3_op_reg)));
-      ex_inv_lookup : assert (lookup_reg == {u_exact.s4_lookup_reg, u_exact.s3_lookup_reg});
-      ex_inv_header :
-      assert ((!lookup_reg[1] ||
-               ((key_reg[1] == u_exact.s3_key_reg) && (epoch_reg[1] == u_exact.s3_epoch_reg))) &&
-              (!lookup_reg[2] ||
-               ((key_reg[2] == u_exact.s4_key_reg) && (epoch_reg[2] == u_exact.s4_epoch_reg))));
+      if (SELECT) begin
+        assume (pipe_slots && pipe_lookup && pipe_header && (&pipe_stash_compare));
+      end else begin
+        ex_inv_slots : assert (pipe_slots);
+        ex_inv_lookup : assert (pipe_lookup);
+        ex_inv_header : assert (pipe_header);
+        ex_inv_stash_compare : assert (&pipe_stash_compare);
+      end
+    end
+  end
+
+  // Tie the harness stages to the unit's stages 5 and 6
+  always @(*) begin
+    if (SELECT && !rst) begin
       ex_inv_stage5 :
       assert ((any_reg[3] == stage5_first() [ACT_W]) &&
               (!any_reg[3] || (first_action_reg[3] == stage5_first() [ACT_W-1:0])));
@@ -183,23 +213,9 @@ module dfc_exact_formal #(
     end
   end
 
-  genvar entry;
-  generate
-    for (entry = 0; entry < STASH; entry = entry + 1) begin : g_entry
-      always @(*) begin
-        if (!rst) begin
-          ex_inv_stash_compare :
-          assert (!lookup_reg[2] ||
-                  (u_exact.u_stash.key_equal_reg[entry] ==
-                   (u_exact.stash_entries[entry*ENTRY_W+`DFC_EXE_KEY+:KEY_W] == key_reg[2])));
-        end
-      end
-    end
-  endgenerate
-
   // Hit select properties
   always @(*) begin
-    if (!rst) begin
+    if (SELECT && !rst) begin
       ex_hit_visible : assert (ex_hit == any_reg[5]);
       ex_action_first_visible : assert (!ex_hit || (ex_action == first_action_reg[5]));
       ex_duplicate_action :
