@@ -428,6 +428,8 @@ dfc_update_hop         The engine completes the contents that the  ``transfer_co
 (``any_cycle``)        unit took (``hp_fire_contents``)
 dfc_update_hop         Responses reach the engine one cycle        ``reply_back``,
                        later (``hp_response``)                     ``reply_data_back``
+dfc_update_hop         The view copy reaches the units one cycle   ``request_forward``
+                       later (``hp_copy``)
 dfc_update_hop         A request is taken within 17 cycles once    ``update_wait_bound``
 (``marker``)           every unit has its markers                  (core checker)
                        (``hp_wait_bound``)

@@ -79,6 +79,7 @@ module dfc_update_hop_formal #(
   logic [         AGE_W-1:0] age_reg;
   logic                      rsp_valid_reg;
   logic [`DFC_UPD_RSP_W-1:0] rsp_data_reg;
+  logic [               1:0] copy_reg;
 
   assign unit_rsp_data[0] = unit_rsp_data0;
   assign unit_rsp_data[1] = unit_rsp_data1;
@@ -249,12 +250,15 @@ module dfc_update_hop_formal #(
     end
   end
 
-  // Combine the unit responses as the engine should see them
+  // Combine the unit responses as the engine should see them, and delay the
+  // view copy as the units should see it
   always @(posedge clk) begin
     if (rst) begin
       rsp_valid_reg <= 1'b0;
+      copy_reg      <= 2'b00;
     end else begin
       rsp_valid_reg <= |unit_rsp_valid;
+      copy_reg      <= {s_view_copy_epoch, s_view_copy};
     end
     rsp_data_reg <= unit_rsp_data0 | unit_rsp_data1;
   end
@@ -281,13 +285,17 @@ module dfc_update_hop_formal #(
     end
   end
 
-  // Transfer the contents taken by the unit, and return every response
+  // Transfer the contents taken by the unit, return every response and pass
+  // the view copy on in step with the requests
   always @(*) begin
     if (!MARKER && !rst) begin
       hp_fire_contents : assert (!fire || (fields == saved_fields_reg));
     end
     if (!rst_reg && !rst && !first_reg) begin
       hp_response : assert ((upd_rsp_valid == rsp_valid_reg) && (upd_rsp_data == rsp_data_reg));
+      hp_copy :
+      assert (({g_hop[0].m_view_copy_epoch, g_hop[0].m_view_copy} == copy_reg) &&
+              ({g_hop[1].m_view_copy_epoch, g_hop[1].m_view_copy} == copy_reg));
     end
   end
 
