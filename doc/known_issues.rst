@@ -231,15 +231,18 @@ Weaknesses
 * A meter proof that finds a fault ends as an error rather than a failure,
   because its counterexample from the bounded engine cannot be turned into a
   trace. ``make formal`` fails either way.
-* Mutants M036 (``dfc_keybuild.v``) and M059 (``dfc_rss.v``) survive their
-  tests and are proved equivalent in ``make mutants`` by ``prove.py``, which
-  drives Yosys's equivalence commands directly. eqy did not finish either
-  module (it had not partitioned ``dfc_keybuild`` after 25 minutes, and it
-  needed about 1.5 minutes for each of the 8,432 partitions of ``dfc_rss``).
-  Both proofs cover the whole unit, the M059 proof with its two RAM wrappers
-  cut out at their pins. Like any induction over registers matched by name,
-  they show that the two copies stay equal from any state in which the
-  matched registers agree, not from reset alone.
+* Mutants M024 (``dfc_ram_sp.v``), M036 (``dfc_keybuild.v``) and M059
+  (``dfc_rss.v``) survive their tests and are proved equivalent in
+  ``make mutants`` by ``prove.py``, which drives Yosys's equivalence commands
+  directly. eqy did not finish M036 or M059 (it had not partitioned
+  ``dfc_keybuild`` after 25 minutes, and it needed about 1.5 minutes for each
+  of the 8,432 partitions of ``dfc_rss``). The M036 and M059 proofs cover the
+  whole unit, the M059 proof with its two RAM wrappers cut out at their pins.
+  The M024 proof covers the RAM wrapper at one size only (64 x 96, which the
+  RAM test uses), with the behavioral macro models inside. Like any
+  induction over registers matched by name, these proofs show that the two
+  copies stay equal from any state in which the matched registers agree, not
+  from reset alone.
 
 * Hold repair adds 22,892 buffers to the wildcard segment (18% of its
   cells), mostly on the row-write data. Every segment input is given the

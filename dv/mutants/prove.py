@@ -9,7 +9,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 PROOFS = ROOT / "dv/mutants/proofs"
-KEYS = ("top", "deps", "boxes", "cut", "compare", "drop", "outputs", "unmatched", "depth")
+KEYS = ("top", "params", "deps", "boxes", "cut", "compare", "drop", "outputs", "unmatched",
+        "depth")
 
 
 def read_config(path):
@@ -37,6 +38,10 @@ def netlist_script(config, unit, name):
     deps = " ".join(str(ROOT / d) for d in words(config["deps"]))
     steps = [f"read_verilog -sv -I{ROOT / 'rtl/include'} {deps} {unit}"]
     steps += [f"blackbox {box}" for box in words(config["boxes"])]
+    if config["params"]:
+        sets = " ".join(f"-set {name} {value}" for name, _, value in
+                        (word.partition("=") for word in words(config["params"])))
+        steps.append(f"chparam {sets} {config['top']}")
     steps += [f"prep -top {config['top']}", "flatten", "memory_map", "opt_clean"]
     # The wrappers' read data become shared inputs and their request pins compared outputs
     if config["cut"]:
