@@ -128,6 +128,9 @@ Weaknesses
 * The keys of ``stash_stages`` share both buckets in their stage, so each of
   its stash entries comes from a search that reads only the key's own two
   buckets.
+* ``tunnel_ports`` writes the tunnel port registers only while the taps are
+  idle, so a header in flight during the write, which may take either port,
+  is not driven.
 * ``exact_path8`` sees the displacement search only through its outcome (the
   completion's place, the place each moved flow's delete reports, the hits
   and the stash count), not through the order in which buckets are read.
@@ -290,16 +293,17 @@ Weaknesses
 Functional coverage not reached
 -------------------------------
 
-These bins were reached by no top-level test of the suite (``make fcov``):
+One bin was reached by no top-level test of the suite when ``make fcov`` ran
+on commit 9088799, before the registered update bus of 5476037 and before
+``tunnel_ports`` was added. ``exact_paths``, ``stash_stages`` and
+``proto_v6_vxlan`` were run again on the later tree and reached their bins
+again, but ``make fcov`` has not been run on it.
 
-* ``mover.moves.5`` to ``mover.moves.7``: no insert takes a path of five to
-  seven displacements. The breadth-first search finds the shortest path, and
-  even the 95% fill of ``exact_fill`` gives paths of at most four moves. Only
-  ``exact_path8`` chooses keys for a long path, and it builds one of eight.
-* ``stash.used.above_16``: no test holds stash entries in more than one stage
-  at once.
-* ``proto.v6.vxlan.v6.tcp``: the random mix draws TCP inside IPv6 VXLAN over
-  IPv6 too rarely for the suite's seeds, and no directed frame has it.
+* ``proto.v6.vxlan.v6.tcp``: no frame can reach it. Outer Ethernet, IPv6,
+  UDP and VXLAN with the inner Ethernet and IPv6 headers take 124 bytes, so
+  the inner TCP ports and flags always end past the 128-byte window and the
+  TCP header is a parse error. ``proto_v6_vxlan`` sends such frames and checks
+  the parse error and the inner fields that stay.
 
 Failing tests
 -------------
