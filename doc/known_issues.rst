@@ -34,9 +34,11 @@ Features not built yet
   no net but the inputs (``syn/README.rst``, Block results).
 * Of the receive stages only ``dfc_stage_rx0`` was timed alone. The others
   are timed only within ``dfc_core_rx``.
-* ``make pnr`` lays out the wildcard segment and the receive and transmit
-  stages only. ``dfc_core`` and ``dfc_top`` have no layout level, so the
-  block as a whole has not been laid out (see ``pnr/README.rst``).
+* ``make pnr`` has levels for the wildcard segment, the receive and transmit
+  stages and the transmit core. The receive core and ``dfc_top`` have no
+  layout level, so the block as a whole has not been laid out (see
+  ``pnr/README.rst``). The transmit core level (``core_tx``) has never run,
+  because it places the abstract of ``stage_tx``, which has not finished.
 * The four receive stages are four different netlists, because ``STAGE`` is
   a parameter that reaches the units only as a compare constant. One hard
   macro cannot serve all four, so ``make pnr`` lays out stage 0 alone as the
@@ -88,21 +90,33 @@ Missed or partly measured targets
   netlist does not keep.
 * Hold is not timed on the stitched netlists, and the power figures of
   ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
-* The receive stage (``stage_rx`` of ``make pnr``) has not been laid out.
-  Both attempts were stopped by the kernel's out-of-memory killer in global
-  placement, at peaks of 6.1 and 6.3 GB while other jobs shared the 23 GB
-  machine. The furthest step reached is the I/O placement. At the floorplan
-  it has 367,979 cells and 82 macros, a die of 1,369 um square and 418 ps of
-  setup slack with an ideal clock.
-* The transmit stage (``stage_tx``) had reached detailed placement when the
-  figures were taken, after 39 minutes of global placement. After placement
-  and buffering it misses setup at the slow corner by 3,949 ps (TNS
-  -4,288 ns, ideal clock) with 770,375 cells. The worst path runs from the
-  ``upd_data`` port to the ``row_data`` pins of the segments: the 1,536-bit
-  row bus reaches every segment across a die of 1,026 um square that is
-  mostly macros, through long buffer chains. The row write now has a
-  register stage beside each group of six segments, and the stage's update
-  pins are registered, but the stage has not been laid out again.
+* The receive stage (``stage_rx`` of ``make pnr``) has not been laid out
+  in three attempts. The first two were stopped by the kernel's
+  out-of-memory killer in global placement, at 6.1 and 6.3 GB. The third, on
+  the RTL of ``5476037``, was stopped by hand in detailed placement to leave
+  the memory to the transmit stage. After placement and resizing it has
+  1,179,680 cells and misses setup by 2,367 ps (TNS -7,228 ns, ideal clock),
+  with 17,703 endpoints failing.
+* The transmit stage (``stage_tx``) has not been laid out in two attempts.
+  The first missed setup by 3,949 ps after placement, on the row write from
+  ``upd_data`` to the segments, and was stopped. The second, on the RTL of
+  ``5476037`` with the row write registered beside the segments, was killed
+  by the out-of-memory killer at 9.7 GB in the timing repair after the clock
+  tree. After detailed placement it has 738,506 cells and misses setup by
+  2,236 ps (TNS -9,290 ns, ideal clock), with 11,281 endpoints failing. After
+  the clock tree 6,511 endpoints fail (WNS -1,554 ps).
+* In ``stage_tx`` the synchronous reset reaches every flop with a reset from
+  the ``rst`` port in one cycle, and misses by 2,236 ps after placement,
+  because the repair after placement buffers it as long chains. A reset
+  distributed through a few register stages, or a buffer tree built like a
+  clock tree, would be needed.
+* In ``stage_tx`` the hit outputs of the wildcard segments reach the
+  lowest-hit encoder and ``wc_index_reg`` through about 25 and 18 buffers
+  and miss by 1,523 ps, because the placement by wirelength puts the encoder
+  far from the segments. The encoder needs to be kept beside the segment
+  columns, or its inputs registered.
+* The clock tree of ``stage_tx`` has 577 ps of skew (latency 814 to
+  1,391 ps) across its die of 1,030 um square.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
@@ -255,10 +269,11 @@ Weaknesses
 * The layout's power figures are taken at the slow corner with the default
   switching activity, because no activity from simulation is read. They are
   not a measure of the power under traffic.
-* The stage netlists used by ``make pnr`` were synthesized against the timing
-  model of an earlier layout of the segment, which was routed up to M7. The
-  segment now stops at M6, so its pins are the same and only its model
-  differs.
+* Global placement of the stages leaves out the router's own route checks
+  and places by wirelength alone, because with them it did not finish in
+  55 minutes. Congestion is therefore first seen by the global router.
+* The power grid of a level that places the stage (``core_tx``) reaches the
+  stage's M7 supply pins from new M8 straps. That grid has never been built.
 * The power grid of a stage leaves some vias out between the M5 straps and
   the M4 supply pins of the SRAM macros (warning PDN-0110), where a strap
   only touches the edge of a pin. The grid has not been checked for opens or
