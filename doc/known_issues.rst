@@ -154,10 +154,12 @@ Weaknesses
 * Meters cannot be read by a command, so the length tests read each meter
   back only through the colors of 128-byte frames sent at the end. A token
   difference smaller than one such frame can go unseen.
-* The bench's MAC model keeps every byte of every beat but the last, so no
-  test drives a frame with a partly kept beat before its ``tlast``. The true
-  length is therefore checked only for frames whose bytes are contiguous
-  across beats.
+* The interface requires ``tkeep`` to be contiguous from bit 0 in every beat,
+  so the MAC model drives no hole inside a beat. It drives beats with only
+  their low bytes kept before ``tlast`` in the beats after the window only
+  (``random_policy`` and ``update_stress``). The interface does not say
+  whether a partly kept first or second beat that is not the last shortens
+  the bytes that the parser sees, so no test drives one.
 * The reference model tries every order of the held meter charges taken
   before one header only when they number five or fewer. Beyond that it takes
   them in the order of their earliest placement. The tests do not reach six,
@@ -205,18 +207,29 @@ Weaknesses
   meters, the bench cannot tell which ones the block updated. ``random_policy``
   seed 1 showed this as three extra packets on one counter, so it now drains
   the taps before it writes a port setting.
-* ``random_policy`` keeps random frames within the 128-byte window, because it
-  was written while the correction at ``tlast`` was not built. The only longer
-  frames are those whose IPv6 extension headers pass the window, and they carry
-  their true length, so random frames longer than the window are not yet drawn.
 * The meters have no read command, so ``random_policy`` checks them only
   through the color of each result that names them.
-* ``random_policy`` stores its high-fill exact flows in 8 buckets of each table
-  in stage 0, because a failed mover search reads every bucket of that closed
-  region and slows the run. Its mover paths are short, and the full table is
-  filled only with ``+fill=full``, which is not in the suite.
-* The driver model never reuses the rows of a deleted wildcard rule, so the
-  deletes of ``random_policy`` do not make room for later inserts.
+* ``random_policy`` stores its high-fill exact flows in 4 buckets of each table
+  in every stage, because a failed mover search reads every bucket of that
+  closed region and slows the run. Its mover paths are short, and the full
+  tables are filled only with ``+fill=full``, which is not in the suite.
+* The driver model reuses the rows of a deleted wildcard rule only behind the
+  live rules of the new rule's group, because a row ahead of them would win
+  over an older rule. Rows ahead of every live rule of a group stay unused
+  until a rule of another group takes them.
+* ``update_stress`` writes meters that no action names, because the reference
+  model cannot follow a meter whose configuration changes while headers that
+  use it are in flight. Meter writes under traffic are therefore checked by
+  their completions only.
+* ``update_stress`` writes and deletes LPM and range entries only in tables
+  that no template of its policy selects, because the driver model expands a
+  rule's class codes once, when it is written. These writes are checked by
+  their completions and by every result staying unchanged.
+* The reference model lets each header in flight during an RSS key or table
+  write take the old or the new context on its own, so a write that reached
+  the headers out of order would go unseen. ``update_stress`` does not yet
+  check that the headers that see the new context all follow those that see
+  the old one.
 * ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
   bins count the sum and not one stage's stash.
 * The longest proofs take 20 s to 35 s of processor time each

@@ -146,6 +146,8 @@ tunnel_ports      VXLAN, GENEVE and GTP-U on their reset ports, on moved ports,
                   on ports written by their low byte alone and on their reset
                   ports again, with plain UDP on every port that a tunnel has
                   left or will take. GRE with and without its key and checksum.
+update_stress     Every kind of command to every stage, back to back in every
+                  order on both rings under line-rate traffic, described below.
 ================  ===============================================================
 
 Random policy
@@ -160,17 +162,22 @@ range predicates (ranges are expanded by the driver's cover). They fill a share
 of each stage that the seed picks, written in 64-rule bursts and single
 inserts. The last searched segment of every stage holds a
 group whose rules are replaced by writing the spare segment and swapping it in.
-Exact flows are drawn from the sample frames in every exact group, and random
-five-tuple flows whose two buckets fall in the first 8 buckets of each table
-fill that region to the stash and past it, so the mover, the stash and
-refusals are reached without filling the whole table.
+Exact flows are drawn from the sample frames in every exact group. In every
+stage of both instances, flows whose two buckets fall in the first 4 buckets of
+each table fill that region to the stash and past it, so the mover, the stash
+and refusals are reached in every stage without filling the whole table. Their
+five-tuples are drawn into a sample frame that reaches the region's group, so
+most of them are hit by traffic.
 Actions carry random fates, queues, RSS contexts, marks, edits, jumps over every
 later stage, counters and meters.
 
 Under traffic the test then sends a random command stream: bursts, single
-inserts and deletes of rules, segment replacements, flow inserts, deletes and
+inserts and deletes of rules (new rules take the rows of deleted ones once a
+commit has freed them, behind the live rules of their group), segment
+replacements, flow inserts, deletes and
 retries of refused keys, default changes, commits with times in the past, a few
-microseconds ahead and at the time of a cycle in which frames start, RSS table
+microseconds ahead and at the time of a cycle in which a frame is started on
+both ports of the instance, RSS table
 writes, counter reads with and without clear, and port settings, which are
 written with the taps drained (see :doc:`known_issues`). Half of
 the frames are drawn from the rules and flows (the sample frame, a range edge or
@@ -182,17 +189,49 @@ every counter of the pools is read, some with clear, and read again, and the
 statistics and ``STASH_USED`` are compared. The meters have no read command, so
 each meter is checked through the color of every result that names it.
 
-Random frames stay within the 128-byte window. The only longer frames are those
-whose extension headers pass the window, and they carry their true IPv6 payload
-length, so the byte counts do not depend on the correction at ``tlast``. The
-length tests cover longer frames.
+One frame in twenty is longer than the window, up to 9,000 bytes, and a few
+pass the 16,383-byte limit. A quarter of these carry an IP length field that
+differs from the frame, so the estimate and the true length differ, and in
+three of ten the beats after the window keep only their low bytes, as the
+``tkeep`` rule of the taps allows. Their counters and meters are checked with
+the true-length rules of :doc:`interface` (Counters and meters).
 
-The suite runs two seeds. You run more with ``make regress SEEDS=50`` (and
-``FIRST_SEED``), outside CI. A suite seed fills one receive stage and the
+The suite runs two seeds of ``random_policy`` and of ``update_stress``. You
+run more of both with ``make regress SEEDS=50`` (and ``FIRST_SEED``, or
+``REGRESS_TESTS`` for one of them), outside CI. A suite seed fills one receive stage and the
 transmit stage to every rule row and the other receive stages to between 20%
-and 40%, and runs about 50,000 cycles. The plusarg ``+fill=full`` fills every
-stage's rule rows and 95% of the exact places of stage 0 in both instances,
-which takes far longer than a suite run.
+and 40%. The plusarg ``+fill=full`` fills every stage's rule rows and 95% of
+the exact places of every stage in both instances, which takes far longer than
+a suite run.
+
+Update stress
+-------------
+
+``update_stress`` sets up a policy as ``random_policy`` does, with every stage
+filled to between 10% and 30%, and then keeps four commands queued on each
+ring for 30,000 cycles while both ports of both instances run at line rate.
+The commands are drawn from a deck of 22 operations that is shuffled again
+each time it runs out, so every order of two operations occurs:
+
+* wildcard bursts, rule deletes, a burst over a live row (VISIBLE), deletes
+  of rows that were never written (MISSING) and with an empty mask,
+* segment replacements, swaps of the two spares and swaps past the map,
+* profiles written again and with a selector past the key space, defaults
+  with good actions and with a jump back to the own stage,
+* exact inserts, region inserts that move flows or reach the stash, deletes
+  and deletes of keys never inserted,
+* LPM and range writes and deletes in tables that no template selects, with
+  bad arguments now and then,
+* counter reads with and without clear, meter writes to meters that no action
+  names, RSS key and table writes to the contexts in use, with bad arguments
+  now and then,
+* commits, seven in ten of them at the time of a cycle in which a frame is
+  started on both ports, and NOPs and unknown opcodes.
+
+Every result, completion and counter read is checked against the reference
+model, as in ``random_policy``, and the statistics at the end. The test prints
+how many of each operation it sent, how many were refused as the model
+expected, and how many ordered pairs of operations were seen.
 
 Functional coverage
 -------------------

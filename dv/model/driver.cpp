@@ -35,6 +35,8 @@ Driver::Driver(bool receive, int stages, int wc_rules)
   shadow.stages.resize(stages);
   next_.assign(stages, Layout{0, 0});
   pending_.resize(stages);
+  deleted_.resize(stages);
+  reusable_.resize(stages);
 }
 
 Command Driver::header(int opcode, int stage, int beats, const std::string& what) {
@@ -205,22 +207,32 @@ int Driver::add_rule(int stage, int group, int priority, const std::vector<Pred>
     if (r.priority > priority) fail("rules of a group must come in priority order");
   const std::vector<Row> rows = rule_rows(stage, group, preds, action);
 
-  // Place the rows in the next free rule slots in search order
+  // Place the rows behind the group's live rules, in freed slots first and then in the next
+  // free slots in search order. A freed slot ahead of a live rule of the group would let the
+  // new rule win over an older one.
   RuleRecord rec{stage, group, {}, sequence_, true};
+  std::set<int>& reusable = reusable_[stage];
+  auto reuse = reusable.upper_bound(last_live_slot(stage, group));
   for (const Row& row : rows) {
-    Layout& at = next_[stage];
-    if (at.position >= wc_rules_ / 64) fail("wildcard rules full");
     Slot s;
     s.value = row.value;
     s.mask = row.mask;
     s.action = action;
-    s.physical = at.position * 64 + at.rule;
+    if (reuse != reusable.end()) {
+      s.physical = *reuse;
+      reuse = reusable.erase(reuse);
+      ++rows_reused;
+    } else {
+      Layout& at = next_[stage];
+      if (at.position >= wc_rules_ / 64) fail("wildcard rules full");
+      s.physical = at.position * 64 + at.rule;
+      if (++at.rule == 64) {
+        at.rule = 0;
+        ++at.position;
+      }
+    }
     pending_[stage].push_back(s);
     rec.slots.push_back(s.physical);
-    if (++at.rule == 64) {
-      at.rule = 0;
-      ++at.position;
-    }
   }
   records_.push_back(rec);
 
@@ -237,6 +249,20 @@ int Driver::add_rule(int stage, int group, int priority, const std::vector<Pred>
 int Driver::free_rules(int stage) const {
   const Layout& at = next_[stage];
   return wc_rules_ - at.position * 64 - at.rule;
+}
+
+int Driver::last_live_slot(int stage, int group) const {
+  int last = -1;
+  for (const RuleRecord& rec : records_)
+    if (rec.live && rec.stage == stage && rec.group == group)
+      for (int slot : rec.slots) last = std::max(last, slot);
+  return last;
+}
+
+int Driver::free_rules(int stage, int group) const {
+  const std::set<int>& reusable = reusable_[stage];
+  const auto first = reusable.upper_bound(last_live_slot(stage, group));
+  return free_rules(stage) + static_cast<int>(std::distance(first, reusable.end()));
 }
 
 void Driver::flush() {
@@ -269,6 +295,8 @@ void Driver::flush() {
 }
 
 void Driver::delete_rule(int id) {
+  // Write the rule's rows first, so the delete finds them
+  flush();
   RuleRecord& rec = records_[id];
   if (!rec.live) fail("rule already deleted");
   rec.live = false;
@@ -280,6 +308,7 @@ void Driver::delete_rule(int id) {
   // One delete per physical segment touched
   std::vector<int> slots = rec.slots;
   std::sort(slots.begin(), slots.end());
+  deleted_[rec.stage].insert(deleted_[rec.stage].end(), slots.begin(), slots.end());
   size_t i = 0;
   while (i < slots.size()) {
     const int seg = slots[i] / 64;
@@ -368,6 +397,13 @@ void Driver::delete_flow(int stage, int group, const std::vector<uint8_t>& value
 }
 
 void Driver::commit(uint64_t time) {
+  // Rows deleted before the commit are free once its copy has run, and a burst behind it waits
+  // for the copy
+  for (int s = 0; s < stages_; ++s) {
+    reusable_[s].insert(deleted_[s].begin(), deleted_[s].end());
+    deleted_[s].clear();
+  }
+
   Command c = header(DEF_OP_COMMIT, 0, 1, "commit");
   c.beats[0].set(64, 64, time);
   c.commit = true;

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <deque>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -57,8 +58,12 @@ class Driver {
   // Any command, with its completion predicted; a zero tag takes the next one
   void raw(Command c);
 
-  // Free rule slots left in a stage
+  // Free rule slots left in a stage above the rows written so far
   int free_rules(int stage) const;
+
+  // Slots a new rule of the group can take: rows of deleted rules that a later commit freed and
+  // that lie behind the group's live rules, then the slots above the rows written so far
+  int free_rules(int stage, int group) const;
 
   // Rows placed by the caller in a physical segment, outside the driver's own layout. The
   // caller keeps the shadow rule set in step with them.
@@ -78,6 +83,7 @@ class Driver {
   CoreModel* model = nullptr;
   int next_tag = 1;
   uint64_t rules_written = 0;
+  uint64_t rows_reused = 0;
 
  private:
   struct Declared {
@@ -110,10 +116,13 @@ class Driver {
   std::vector<Layout> next_;
   std::vector<std::vector<Slot>> pending_;
   std::vector<RuleRecord> records_;
+  std::vector<std::vector<int>> deleted_;  // slots deleted since the last commit, by stage
+  std::vector<std::set<int>> reusable_;    // slots invisible in both epochs once that commit ran
   uint64_t sequence_ = 0;
 
   Command header(int opcode, int stage, int beats, const std::string& what);
   const Command& emit(Command c);
+  int last_live_slot(int stage, int group) const;
   int sfv_nibble(Field f, int k) const;
   int field_nibbles(Field f) const;
   std::vector<std::pair<uint64_t, uint64_t>> alternatives(const Pred& p) const;

@@ -81,7 +81,8 @@ def main():
     parser.add_argument("--build", default="build/top_runs", help="work folder")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per run")
-    parser.add_argument("--test", help="run this test over --seeds seeds instead of the list")
+    parser.add_argument("--test", action="append",
+                        help="run this test over --seeds seeds instead of the list (repeatable)")
     parser.add_argument("--seeds", type=int, default=10)
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--table", help="write the summed coverage table here")
@@ -89,7 +90,7 @@ def main():
     args = parser.parse_args()
 
     if args.test:
-        runs = [(args.test, args.first_seed + i) for i in range(args.seeds)]
+        runs = [(t, args.first_seed + i) for t in args.test for i in range(args.seeds)]
     else:
         runs = read_list(ROOT / "dv/top/tests.list")
     logs = Path(args.build).resolve()

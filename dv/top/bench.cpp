@@ -25,6 +25,19 @@ Bits get_bits(const uint32_t* words, int n, int width) {
   return b;
 }
 
+// Bytes kept in one beat of a frame that has that many left
+int beat_size(const Frame& f, int beat) {
+  const size_t index = static_cast<size_t>(beat);
+  return beat < 2 || index >= f.beat_bytes.size() ? 64 : f.beat_bytes[index];
+}
+
+uint64_t beat_count(const Frame& f) {
+  const int len = static_cast<int>(f.packet.bytes.size());
+  uint64_t beats = 0;
+  for (int sent = 0; sent < len; sent += beat_size(f, static_cast<int>(beats))) ++beats;
+  return beats;
+}
+
 }  // namespace
 
 TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
@@ -45,13 +58,23 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
       if (next_start_ps_ < now_ps) next_start_ps_ = now_ps;
       return beat;
     }
-    if (paced && next_start_ps_ >= now_ps + kPeriodPs) return beat;
+    if (paced && next_start_ps_ >= now_ps + kPeriodPs && cycle != start_at) return beat;
+
+    // Hold a frame that would still be on the tap when a timed start is due
+    if (start_at > cycle) {
+      const Frame& next = frames_.front();
+      const uint64_t beats = beat_count(next) + static_cast<uint64_t>(next.beat_gap);
+      if (cycle + beats >= start_at) return beat;
+    }
+    if (cycle == start_at) ++timed_starts;
+    if (cycle >= start_at) start_at = 0;
 
     // Start the next frame and book its line time
     cur_ = frames_.front();
     frames_.pop_front();
     active_ = true;
     beat_ = 0;
+    offset_ = 0;
     if (next_start_ps_ < now_ps) next_start_ps_ = now_ps;
     next_start_ps_ += (cur_.packet.bytes.size() + 20) * kBytePs;
   } else if (beat_ == 1 && cur_.beat_gap > 0) {
@@ -60,8 +83,8 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
   }
 
   const int len = static_cast<int>(cur_.packet.bytes.size());
-  const int lo = 64 * beat_;
-  const int kept = std::min(64, len - lo);
+  const int lo = offset_;
+  const int kept = std::min(beat_size(cur_, beat_), len - lo);
   for (int i = 0; i < kept; ++i)
     (*pins.tdata)[i / 4] |= static_cast<uint32_t>(cur_.packet.bytes[lo + i]) << (8 * (i % 4));
   *pins.tkeep = kept == 64 ? ~uint64_t(0) : (uint64_t(1) << kept) - 1;
@@ -70,10 +93,11 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
   beat.kept = kept;
   beat.frame_id = cur_.id;
   beat.user = cur_.error_beat == beat_;
-  beat.last = lo + 64 >= len;
+  beat.last = lo + kept >= len;
   *pins.tuser = beat.user;
   *pins.tlast = beat.last;
   ++beat_;
+  offset_ += kept;
   if (beat.last) {
     active_ = false;
     wait_ = idle_gap;

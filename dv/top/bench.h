@@ -69,6 +69,7 @@ struct Frame {
   Packet packet;
   int beat_gap = 0;       // idle cycles between beats 0 and 1
   int error_beat = -1;    // beat with tuser set
+  std::vector<int> beat_bytes;  // bytes kept in each beat after the window, all when empty
 };
 
 class Bench;
@@ -83,6 +84,8 @@ class MacModel {
 
   bool paced = true;        // start frames at line rate, else back to back
   int idle_gap = 0;         // extra idle cycles after each frame
+  uint64_t start_at = 0;    // start the next frame in exactly this cycle, 0 for none
+  uint64_t timed_starts = 0;
   uint64_t frames_sent = 0;
 
   // Beat for the given cycle; fills the pins
@@ -93,6 +96,7 @@ class MacModel {
   bool active_ = false;
   Frame cur_;
   int beat_ = 0;
+  int offset_ = 0;
   int wait_ = 0;
   uint64_t next_start_ps_ = 0;
 };

@@ -1,34 +1,18 @@
 // Top-level constrained-random policy test
 
+#include "tests_random.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <map>
 #include <string>
 #include <vector>
 
-#include "bench.h"
 #include "dfc_defs.h"
 #include "dfc_regs.h"
 
-namespace {
+namespace random_test {
 
-const int kManagedGroup = 15;
-const int kTemplateNibbles = 23;
-const int kMaxRuleRows = 24;
-const int kSamples = 600;
-const int kCounterPool = 6;
-const int kSegmentRules = 64;
-
-// A failed mover search reads every bucket of a closed region, so the region is kept small
-const int kRegionBuckets = 8;
-
-// Fields a wildcard template may hold. Class fields have their prefixes declared up front.
-const Field kRawFields[] = {F_SPORT, F_DPORT, F_TCPFLAGS, F_ICMPTYPE, F_ICMPCODE, F_L4TYPE,
-                            F_L3INFO, F_TUN_TYPE, F_O_DPORT, F_O_L4TYPE, F_O_L3INFO};
-const Field kClassFields[] = {F_O_PROTO, F_O_DSCP, F_V4_SRC, F_V4_DST, F_V6_SRC, F_V6_DST,
-                              F_TUN_ID};
-
-// Exact templates over the header vector
 std::vector<ExField> exact_template(int kind) {
   const int o = DEF_HV_OUTER;
   const int i = DEF_HV_INNER;
@@ -55,7 +39,6 @@ int prefix_limit(Field f) {
   return std::min(DEF_LPM_ENTRIES, (1 << field_info(f).class_width) - 1);
 }
 
-// Value with its bits below the top length bits of a width-bit field cleared
 U128 keep_top(U128 v, int length, int width) {
   const int drop = width - length;
   if (drop <= 0) return v;
@@ -72,13 +55,6 @@ U128 keep_top(U128 v, int length, int width) {
   return v;
 }
 
-struct Sample {
-  PacketSpec spec;
-  Hv hv;
-  bool parse_error;
-  bool len_est;
-};
-
 Sample sample_of(const PacketSpec& spec) {
   Sample s;
   s.spec = spec;
@@ -89,132 +65,72 @@ Sample sample_of(const PacketSpec& spec) {
   return s;
 }
 
-struct Prefix {
-  U128 value;
-  int length;
-};
-
-struct GroupInfo {
-  std::vector<Field> fields;
-  int exact_kind = -1;
-  int next_priority = 0;
-};
-
-// A rule, flow or managed rule that traffic is drawn from
-struct Target {
-  PacketSpec spec;
-  std::vector<Pred> preds;
-  int rule_id = -1;
-  bool live = true;
-};
-
-struct Flow {
-  int stage;
-  int group;
-  std::vector<uint8_t> values;
-  PacketSpec spec;
-  bool live = true;
-};
-
-// Replacement segment of one stage, written outside the driver's layout
-struct Managed {
-  int stage;
-  int position;
-  int spare;
-  int live_segment;
-  int free_segment;
-  size_t live_rows = 0;
-  size_t stale_rows = 0;
-  bool stale = false;
-  int versions = 0;
-};
-
-class RandomPolicy;
-
-// Policy, flows and bookkeeping of one instance
-struct Side {
-  Instance* in = nullptr;
-  std::vector<std::vector<int>> groups;
-  std::map<int, GroupInfo> info;  // by stage * 16 + group
-  std::vector<Prefix> declared[kLpmTables];
-  std::vector<Target> targets;
-  std::vector<Flow> flows;
-  std::vector<Flow> refused;
-  bool deleted_since_refusal = false;
-  std::vector<Managed> managed;
-  std::vector<int> counters[4];
-  std::vector<int> meters;
-  std::vector<int> contexts;
-  int region_stage = 0;
-  int region_group = 0;
-  int region_buckets = 0;
-  uint64_t region_inserts = 0;
-  uint64_t single_inserts = 0;
-  uint64_t bursts = 0;
-  uint64_t replacements = 0;
-  uint64_t commits[3] = {0, 0, 0};  // in the past, ahead, at a frame's time
-  uint64_t reads = 0;
-  uint64_t rule_deletes = 0;
-  uint64_t flow_deletes = 0;
-  uint64_t retries = 0;
-
-  GroupInfo& group(int stage, int g) { return info[stage * 16 + g]; }
-};
-
-class RandomPolicy {
- public:
-  explicit RandomPolicy(Bench& bench) : bench_(bench), rng_(bench.rng) {}
-  void run();
-
- private:
-  Bench& bench_;
-  std::mt19937_64& rng_;
-  Side side_[2];
-  std::vector<Sample> samples_;
-  bool full_ = false;
-  bool traffic_ = false;
-  TrafficMix mix_;
-  uint64_t sent_[4] = {0, 0, 0, 0};  // random, targeted, deep IPv6, with an error
-
-  int pick(int n) { return static_cast<int>(rng_() % static_cast<uint64_t>(n)); }
-  bool chance(int percent) { return pick(100) < percent; }
-
-  // Setup
-  void declare_prefixes(Side& side);
-  void define_groups(Side& side);
-  void configure_post(Side& side);
-  Action random_action(Side& side, int stage);
-
-  // Rules and flows
-  bool reaches(Side& side, const Sample& s, int stage, int group);
-  const Sample& reaching_sample(Side& side, int stage, int group);
-  std::vector<Pred> derive_preds(Side& side, const Sample& s, const std::vector<Field>& fields,
-                                 bool single_row);
-  int add_rule(Side& side, int stage, int group, int capacity, bool single_row);
-  void fill_stage(Side& side, int stage, double fraction);
-  void write_managed(Side& side, Managed& m, bool replace);
-  void add_flow(Side& side, int stage, int group);
-  bool add_region_flow(Side& side);
-  void fill_regions(const int* flows);
-
-  // Commands and traffic
-  void post_command(Side& side, const Command& c);
-  void commit(Side& side, int kind);
-  void churn_step(Side& side);
-  PacketSpec random_frame();
-  PacketSpec targeted_frame(Side& side);
-  void feed();
-  void run_for(uint64_t cycles);
-  void wait_rings(uint64_t limit);
-  void read_stash(Side& side);
-  void final_reads();
-  void report();
-};
 
 void RandomPolicy::post_command(Side& side, const Command& c) {
   side.in->driver->raw(c);
   side.in->post.note_command(side.in->driver->out.back(), bench_.cycle);
+  note_rss_write(side, side.in->driver->out.back());
   side.in->flush_driver();
+}
+
+// Keep the state an RSS write leaves its context in
+void RandomPolicy::note_rss_write(Side& side, const Command& c) {
+  if ((c.opcode != DEF_OP_RSS_KEY && c.opcode != DEF_OP_RSS_TABLE) || c.expected.status != DEF_ST_OK)
+    return;
+  const int context = static_cast<int>(c.beats[0].get(64, 6));
+  std::vector<RssContext>& versions = side.rss_versions[context];
+  if (versions.empty()) versions.push_back(RssContext());
+  RssContext next = versions.back();
+  if (c.opcode == DEF_OP_RSS_KEY) {
+    next.hash_type = static_cast<int>(c.beats[0].get(72, 8));
+    for (int i = 0; i < kRssKeyBytes; ++i)
+      next.key[i] = static_cast<uint8_t>(c.beats[1 + i / 32].get(8 * (i % 32), 8));
+  } else {
+    const int first = static_cast<int>(c.beats[0].get(72, 7));
+    for (int i = 0; i < 16; ++i) next.queue[first + i] = static_cast<int>(c.beats[1].get(12 * i, 12));
+  }
+  versions.push_back(next);
+}
+
+// A write takes effect in one update slot, so the states that the results of one context show
+// never go back in acceptance order
+void RandomPolicy::check_rss_order(Side& side, const Expected& e, const Result& got) {
+  if (got.fate != DEF_RFATE_RSS) return;
+  const uint64_t uncertain = side.in->uncertain_epochs;
+  std::vector<PostRequest> requests;
+  const std::vector<Result> classified = side.in->options(e, &requests);
+  side.in->uncertain_epochs = uncertain;
+  int context = -1;
+  for (size_t i = 0; i < classified.size(); ++i) {
+    if (classified[i].fate != DEF_RFATE_RSS) continue;
+    if (context >= 0 && requests[i].rss_context != context) return;
+    context = requests[i].rss_context;
+  }
+  auto found = side.rss_versions.find(context);
+  if (context < 0 || found == side.rss_versions.end()) return;
+  const std::vector<RssContext>& versions = found->second;
+  auto shows = [&](const RssContext& ctx) {
+    const std::vector<uint8_t> tuple = rss_tuple(e.hv, ctx.hash_type);
+    const uint32_t hash = tuple.empty() ? 0 : toeplitz(ctx.key, tuple);
+    return got.rss_v == !tuple.empty() && got.rss_hash == hash &&
+           got.queue == ctx.queue[hash % kRssEntries];
+  };
+  size_t& oldest = side.rss_oldest[context];
+  for (size_t k = oldest; k < versions.size(); ++k)
+    if (shows(versions[k])) {
+      oldest = k;
+      ++side.rss_ordered;
+      return;
+    }
+  for (size_t k = 0; k < oldest; ++k)
+    if (shows(versions[k])) {
+      char msg[200];
+      std::snprintf(msg, sizeof msg,
+                    "%s: RSS context %d state %zu seen in cycle %llu after a header saw state %zu",
+                    side.in->name, context, k, static_cast<unsigned long long>(bench_.cycle), oldest);
+      bench_.error(msg);
+      return;
+    }
 }
 
 // Setup
@@ -256,8 +172,8 @@ void RandomPolicy::define_groups(Side& side) {
     side.groups[s].assign(all.begin(), all.begin() + count);
     side.groups[s].push_back(kManagedGroup);
   }
-  side.region_stage = 0;
-  side.region_group = side.groups[0][0];
+  side.region_groups.clear();
+  for (int s = 0; s < in.stages; ++s) side.region_groups.push_back(side.groups[s][0]);
 
   for (int s = 0; s < in.stages; ++s)
     for (int g : side.groups[s]) {
@@ -274,7 +190,7 @@ void RandomPolicy::define_groups(Side& side) {
         gi.fields.push_back(f);
         nibbles += field_nibbles(f);
       }
-      if (s == side.region_stage && g == side.region_group)
+      if (g == side.region_groups[static_cast<size_t>(s)])
         gi.exact_kind = 0;
       else if (g != kManagedGroup && chance(40))
         gi.exact_kind = pick(4);
@@ -320,6 +236,12 @@ void RandomPolicy::configure_post(Side& side) {
 
   // Meters: four configured at rates that give every color at line rate, one left unconfigured
   for (int m = 0; m < 5; ++m) side.meters.push_back(pick(kMeters));
+  while (side.spare_meters.size() < 4) {
+    const int m = pick(kMeters);
+    if (std::find(side.meters.begin(), side.meters.end(), m) == side.meters.end() &&
+        std::find(side.spare_meters.begin(), side.spare_meters.end(), m) == side.spare_meters.end())
+      side.spare_meters.push_back(m);
+  }
   for (int m = 0; m < 4; ++m) {
     MeterConfig cfg;
     cfg.enable = true;
@@ -554,34 +476,66 @@ void RandomPolicy::add_flow(Side& side, int stage, int group) {
   side.targets.push_back(t);
 }
 
-// A random IPv4 five-tuple flow whose two buckets both fall in the region
-bool RandomPolicy::add_region_flow(Side& side) {
+// A flow whose two buckets both fall in the region of the stage. Its five-tuple is drawn at
+// random into a sample frame that reaches the region group, so the flow is hit when it is
+// still reached after the draw.
+bool RandomPolicy::add_region_flow(Side& side, int stage) {
   Instance& in = *side.in;
   Driver& d = *in.driver;
-  const GroupInfo& gi = side.group(side.region_stage, side.region_group);
-  for (int tries = 0; tries < 200000; ++tries) {
-    PacketSpec spec;
-    spec.ip.version = 4;
+  const int group = side.region_groups[static_cast<size_t>(stage)];
+  const GroupInfo& gi = side.group(stage, group);
+  PacketSpec base;
+  base.ip.version = 4;
+  for (int tries = 0; tries < 40; ++tries) {
+    const Sample& s = reaching_sample(side, stage, group);
+    if (s.spec.tunnel.type || s.spec.ip.version == 0 || !s.spec.ip.ext.empty() || s.spec.ip.frag ||
+        (s.spec.l4.type != DEF_L4_TCP && s.spec.l4.type != DEF_L4_UDP) || s.parse_error)
+      continue;
+    if (reaches(side, s, stage, group)) {
+      base = s.spec;
+      break;
+    }
+  }
+  if (base.l4.type != DEF_L4_TCP && base.l4.type != DEF_L4_UDP)
+    base.l4.type = chance(50) ? DEF_L4_TCP : DEF_L4_UDP;
+  // Draw into the header vector directly, and build the frame only for a key that fits
+  const Sample first = sample_of(base);
+  Hv hv = first.hv;
+  const int o = DEF_HV_OUTER;
+  const std::vector<ExField> tmpl = exact_template(gi.exact_kind);
+  for (int tries = 0; tries < 1000000; ++tries) {
+    PacketSpec spec = base;
     for (int i = 12; i < 16; ++i) {
       spec.ip.src[i] = static_cast<uint8_t>(rng_());
       spec.ip.dst[i] = static_cast<uint8_t>(rng_());
+      hv[o + DEF_L_SRC + i] = spec.ip.src[i];
+      hv[o + DEF_L_DST + i] = spec.ip.dst[i];
     }
-    spec.l4.type = chance(50) ? DEF_L4_TCP : DEF_L4_UDP;
     spec.l4.sport = static_cast<uint16_t>(rng_());
     spec.l4.dport = static_cast<uint16_t>(1024 + pick(60000));
-    const Sample s = sample_of(spec);
-    const std::vector<uint8_t> values = exact_bytes(exact_template(gi.exact_kind), s.hv);
-    const Bits key = d.flow_key(side.region_stage, side.region_group, values);
+    hv[o + DEF_L_SPORT] = static_cast<uint8_t>(spec.l4.sport >> 8);
+    hv[o + DEF_L_SPORT + 1] = static_cast<uint8_t>(spec.l4.sport);
+    hv[o + DEF_L_DPORT] = static_cast<uint8_t>(spec.l4.dport >> 8);
+    hv[o + DEF_L_DPORT + 1] = static_cast<uint8_t>(spec.l4.dport);
+    const std::vector<uint8_t> values = exact_bytes(tmpl, hv);
+    const Bits key = d.flow_key(stage, group, values);
     if (in.core.bucket(0, key) >= side.region_buckets || in.core.bucket(1, key) >= side.region_buckets)
       continue;
-    d.add_flow(side.region_stage, side.region_group, values, random_action(side, side.region_stage));
+    const Sample s = sample_of(spec);
+    if (exact_bytes(tmpl, s.hv) != values) {
+      bench_.error(std::string(in.name) + ": a region flow's frame does not give its key");
+      return false;
+    }
+    d.add_flow(stage, group, values, random_action(side, stage));
     ++side.region_inserts;
-    Flow f{side.region_stage, side.region_group, values, spec};
+    Flow f{stage, group, values, spec};
     if (d.out.back().expected.status == DEF_ST_OK) {
       side.flows.push_back(f);
-      Target t;
-      t.spec = spec;
-      side.targets.push_back(t);
+      if (reaches(side, s, stage, group)) {
+        Target t;
+        t.spec = spec;
+        side.targets.push_back(t);
+      }
     } else {
       side.refused.push_back(f);
     }
@@ -594,7 +548,8 @@ bool RandomPolicy::add_region_flow(Side& side) {
 // occupancy is seen
 void RandomPolicy::fill_regions(const int* flows) {
   for (int w = 0; w < 2; ++w) {
-    for (int n = 0; n < flows[w]; ++n) add_region_flow(side_[w]);
+    for (int n = 0; n < flows[w]; ++n)
+      for (int stage = 0; stage < side_[w].in->stages; ++stage) add_region_flow(side_[w], stage);
     side_[w].in->flush_driver();
   }
   while (!bench_.rx().ring.idle() || !bench_.tx().ring.idle())
@@ -620,10 +575,15 @@ void RandomPolicy::commit(Side& side, int kind) {
     t = chance(20) ? 0 : t - std::min<uint64_t>(t, 1 + pick(50000));
   else if (kind == 1)
     t += 1500 + pick(4000);
-  else
-    t = static_cast<uint64_t>(static_cast<int64_t>(bench_.time_base +
-                                                   (bench_.cycle + 600 + pick(1200)) * 3125 / 1000) +
+  else {
+    // Start a frame on both ports in the cycle whose time is T, or share a start already due
+    MacModel* mac = side.in->mac;
+    uint64_t at = std::max(mac[0].start_at, mac[1].start_at);
+    if (at <= bench_.cycle + 300) at = bench_.cycle + 600 + static_cast<uint64_t>(pick(1200));
+    mac[0].start_at = mac[1].start_at = at;
+    t = static_cast<uint64_t>(static_cast<int64_t>(bench_.time_base + at * 3125 / 1000) +
                               bench_.time_adjust);
+  }
   d.commit(t);
   side.in->flush_driver();
   ++side.commits[kind];
@@ -641,10 +601,10 @@ void RandomPolicy::churn_step(Side& side) {
       if (g != kManagedGroup) groups.push_back(g);
     const int count = chance(30) ? 1 : 2 + pick(16);
     for (int i = 0; i < count; ++i) {
-      const int capacity = d.free_rules(stage) - kSegmentRules;
+      const int group = groups[static_cast<size_t>(pick(static_cast<int>(groups.size())))];
+      const int capacity = d.free_rules(stage, group) - kSegmentRules;
       if (capacity <= 0) break;
-      add_rule(side, stage, groups[static_cast<size_t>(pick(static_cast<int>(groups.size())))],
-               capacity, capacity < 4);
+      add_rule(side, stage, group, capacity, capacity < 4);
     }
     d.flush();
     ++(count == 1 ? side.single_inserts : side.bursts);
@@ -671,7 +631,7 @@ void RandomPolicy::churn_step(Side& side) {
       else
         side.refused.push_back(f);
     } else if (chance(60)) {
-      add_region_flow(side);
+      add_region_flow(side, pick(in.stages));
     } else {
       const int stage = pick(in.stages);
       const std::vector<int>& list = side.groups[stage];
@@ -688,7 +648,8 @@ void RandomPolicy::churn_step(Side& side) {
       d.delete_flow(f.stage, f.group, f.values);
       if (d.out.back().expected.status == DEF_ST_OK) {
         f.live = false;
-        if (f.stage == side.region_stage) side.deleted_since_refusal = true;
+        if (f.group == side.region_groups[static_cast<size_t>(f.stage)])
+          side.deleted_since_refusal = true;
       }
       ++side.flow_deletes;
       in.flush_driver();
@@ -809,8 +770,44 @@ PacketSpec RandomPolicy::targeted_frame(Side& side) {
   return s;
 }
 
+// Frames past the window now and then, a few past the length limit, some with an IP length
+// field that differs from the frame, so the estimate and the true length differ
+void RandomPolicy::draw_length(PacketSpec& spec) {
+  const int r = pick(1000);
+  if (r >= 50) return;
+  if (r < 35)
+    spec.length = DEF_WIN_BYTES + 1 + pick(1500 - DEF_WIN_BYTES);
+  else if (r < 47)
+    spec.length = 1500 + pick(9000 - 1500 + 1);
+  else
+    spec.length = kLengthLimit + 1 + pick(4000);
+  if (spec.ip.version && chance(25)) spec.ip.length_field = std::max(64, spec.length - 60 + pick(513) - 256);
+}
+
+// Beats after the window with only their low bytes kept, as the taps allow
+void RandomPolicy::draw_keep(Frame& f) {
+  int left = static_cast<int>(f.packet.bytes.size()) - DEF_WIN_BYTES;
+  if (left <= 0 || !chance(30)) return;
+  f.beat_bytes.assign(2, 64);
+  while (left > 0) {
+    const int kept = chance(40) ? 1 + pick(64) : 64;
+    f.beat_bytes.push_back(kept);
+    left -= kept;
+  }
+  ++sent_[6];
+}
+
 // Top up every tap to line rate
 void RandomPolicy::feed() {
+  if (bench_.cycle >= next_note_) {
+    std::printf("cycle %llu: %llu rx and %llu tx commands completed, %llu and %llu results\n",
+                static_cast<unsigned long long>(bench_.cycle),
+                static_cast<unsigned long long>(bench_.rx().ring.completions),
+                static_cast<unsigned long long>(bench_.tx().ring.completions),
+                static_cast<unsigned long long>(bench_.rx().results),
+                static_cast<unsigned long long>(bench_.tx().results));
+    next_note_ += 10000;
+  }
   if (!traffic_) return;
   for (int w = 0; w < 2; ++w)
     for (int p = 0; p < 2; ++p) {
@@ -820,9 +817,11 @@ void RandomPolicy::feed() {
       PacketSpec spec;
       if (r < 50 && !side_[w].targets.empty()) {
         spec = targeted_frame(side_[w]);
+        draw_length(spec);
         ++sent_[1];
       } else if (r < 96) {
         spec = random_frame();
+        draw_length(spec);
         ++sent_[0];
       } else {
         // Two extension headers of 40 bytes push L4 past the window
@@ -844,6 +843,9 @@ void RandomPolicy::feed() {
         ++sent_[3];
       }
       if (chance(1)) f.beat_gap = 1 + pick(3);
+      draw_keep(f);
+      if (f.packet.bytes.size() > static_cast<size_t>(DEF_WIN_BYTES)) ++sent_[4];
+      if (f.packet.bytes.size() > static_cast<size_t>(kLengthLimit)) ++sent_[5];
       in.send(f, p);
     }
 }
@@ -881,22 +883,34 @@ void RandomPolicy::read_stash(Side& side) {
                    static_cast<uint32_t>(side.in->core.stash_used()), "STASH_USED");
 }
 
-// Every pooled counter read, some with clear, then read again
-void RandomPolicy::final_reads() {
-  for (int pass = 0; pass < 2; ++pass) {
-    for (int w = 0; w < 2; ++w)
-      for (int b = 0; b < 4; ++b)
-        for (int index : side_[w].counters[b])
-          post_command(side_[w], cnt_read_command(b, index, pass == 0 && chance(50)));
-    wait_rings(200000);
-  }
-}
-
 void RandomPolicy::report() {
+  uint64_t timed = 0;
+  for (int w = 0; w < 2; ++w)
+    for (int p = 0; p < 2; ++p) timed += bench_.inst[w]->mac[p].timed_starts;
   std::printf("frames: %llu random, %llu drawn from rules and flows, %llu deep IPv6, %llu with an "
-              "error\n",
+              "error, %llu longer than the window, %llu past the length limit, %llu with partly "
+              "kept beats, %llu started at a commit time\n",
               static_cast<unsigned long long>(sent_[0]), static_cast<unsigned long long>(sent_[1]),
-              static_cast<unsigned long long>(sent_[2]), static_cast<unsigned long long>(sent_[3]));
+              static_cast<unsigned long long>(sent_[2]), static_cast<unsigned long long>(sent_[3]),
+              static_cast<unsigned long long>(sent_[4]), static_cast<unsigned long long>(sent_[5]),
+              static_cast<unsigned long long>(sent_[6]), static_cast<unsigned long long>(timed));
+  for (int w = 0; w < 2; ++w) {
+    const PostModel& post = side_[w].in->post;
+    std::printf("%s: %llu long frames counted at lookup, %llu held to tlast, %llu meter "
+                "differences charged, %llu clipped, %llu wildcard rows reused, %llu RSS results "
+                "in context order\n",
+                side_[w].in->name, static_cast<unsigned long long>(post.known_at_lookup),
+                static_cast<unsigned long long>(post.held_updates),
+                static_cast<unsigned long long>(post.corrections),
+                static_cast<unsigned long long>(post.clipped_corrections),
+                static_cast<unsigned long long>(side_[w].in->driver->rows_reused),
+                static_cast<unsigned long long>(side_[w].rss_ordered));
+  }
+
+  // Every kind of frame that the run claims was drawn
+  if (!sent_[4] || !sent_[6]) bench_.error("no frame longer than the window or with partly kept beats");
+  uint64_t timed_commits = side_[0].commits[2] + side_[1].commits[2];
+  if (timed_commits && !timed) bench_.error("no frame started at a commit time");
   for (int w = 0; w < 2; ++w) {
     const Side& side = side_[w];
     const Instance& in = *side.in;
@@ -924,13 +938,11 @@ void RandomPolicy::report() {
   }
 }
 
-void RandomPolicy::run() {
-  const std::string fill = bench_.context->commandArgsPlusMatch("fill=");
-  full_ = fill == "+fill=full";
-  bench_.watchdog = full_ ? 4000000 : 400000;
+// Policy, rules and flows of both instances, with traffic from the wildcard fill on
+void RandomPolicy::setup(double fill_low, bool whole_stage) {
   bench_.power_up();
 
-  // Traffic mix within the capture window, so byte counts do not depend on true frame length
+  // Sample frames within the capture window. Longer frames are drawn only for the taps.
   mix_.tunnel_percent = 35;
   mix_.ipv6_percent = 40;
   mix_.vlan_percent = 20;
@@ -943,6 +955,9 @@ void RandomPolicy::run() {
   for (int w = 0; w < 2; ++w) {
     Side& side = side_[w];
     side.in = bench_.inst[w].get();
+    side.in->on_result = [this, w](const Expected& e, const Result& got) {
+      check_rss_order(side_[w], e, got);
+    };
     configure_post(side);
     declare_prefixes(side);
     define_groups(side);
@@ -963,14 +978,14 @@ void RandomPolicy::run() {
   std::printf("setup done at cycle %llu\n", static_cast<unsigned long long>(bench_.cycle));
 
   // Wildcard fill of every stage in stage order, so later stages see the jumps of earlier ones.
-  // One receive stage and the transmit stage are filled whole, and the other stages in part.
+  // With whole_stage, one receive stage and the transmit stage are filled whole.
   traffic_ = true;
   const int whole = pick(4);
   for (int w = 0; w < 2; ++w) {
     Side& side = side_[w];
     for (int s = 0; s < side.in->stages; ++s) {
-      const bool all = full_ || w == kTransmit || s == whole;
-      fill_stage(side, s, all ? 1.0 : 0.2 + 0.05 * pick(5));
+      const bool all = full_ || (whole_stage && (w == kTransmit || s == whole));
+      fill_stage(side, s, all ? 1.0 : fill_low + 0.05 * pick(5));
       write_managed(side, side.managed[static_cast<size_t>(s)], false);
       for (int g : side.groups[s])
         for (int n = 0; n < 4; ++n) add_flow(side, s, g);
@@ -980,19 +995,50 @@ void RandomPolicy::run() {
   wait_rings(400000);
   std::printf("wildcard fill done at cycle %llu\n", static_cast<unsigned long long>(bench_.cycle));
 
-  // Exact flows concentrated on a few buckets, so the mover and the stash work at high fill
+  // Exact flows concentrated on a few buckets of every stage, so the mover and the stash work
+  // at high fill
   int flows[2];
   for (int w = 0; w < 2; ++w) {
     Side& side = side_[w];
     side.region_buckets = full_ ? side.in->ex_buckets : kRegionBuckets;
     const int places = 2 * side.region_buckets * DEF_EX_WAYS;
     flows[w] = full_ ? places * 95 / 100 : places + DEF_EX_STASH + 2;
-    std::printf("%s: %d exact flows over %d buckets of each table\n", side.in->name, flows[w],
-                side.region_buckets);
+    std::printf("%s: %d exact flows over %d buckets of each table in every stage\n",
+                side.in->name, flows[w], side.region_buckets);
   }
   fill_regions(flows);
   for (int w = 0; w < 2; ++w) commit(side_[w], 1);
-  wait_rings(200000);
+  wait_rings(400000);
+}
+
+// Stop the traffic and check every counter, statistic and the stash
+void RandomPolicy::final_checks() {
+  for (int w = 0; w < 2; ++w) commit(side_[w], 1);
+  wait_rings(400000);
+  traffic_ = false;
+  bench_.drain();
+  bench_.run(DEF_SLOT_FRAME);
+  bench_.drain();
+  for (int pass = 0; pass < 2; ++pass) {
+    for (int w = 0; w < 2; ++w)
+      for (int b = 0; b < 4; ++b)
+        for (int index : side_[w].counters[b])
+          post_command(side_[w], cnt_read_command(b, index, pass == 0 && chance(50)));
+    wait_rings(200000);
+  }
+  bench_.drain();
+  for (int w = 0; w < 2; ++w)
+    if (bench_.inst[w]->post.pending_reads())
+      bench_.error(std::string(bench_.inst[w]->name) + ": counter reads left unchecked");
+  report();
+  for (int w = 0; w < 2; ++w) bench_.check_stats(w);
+}
+
+void RandomPolicy::run() {
+  const std::string fill = bench_.context->commandArgsPlusMatch("fill=");
+  full_ = fill == "+fill=full";
+  bench_.watchdog = full_ ? 4000000 : 400000;
+  setup(0.2, true);
 
   // Commands under traffic
   const uint64_t churn = full_ ? 60000 : 10000;
@@ -1004,27 +1050,17 @@ void RandomPolicy::run() {
       if (side_[w].in->ring.queue.size() < 3) churn_step(side_[w]);
     run_for(16);
   }
-  for (int w = 0; w < 2; ++w) commit(side_[w], 1);
-  wait_rings(400000);
-
-  // Stop the traffic and check every counter, statistic and the stash
-  traffic_ = false;
-  bench_.drain();
-  bench_.run(DEF_SLOT_FRAME);
-  bench_.drain();
-  final_reads();
-  bench_.drain();
-  for (int w = 0; w < 2; ++w)
-    if (bench_.inst[w]->post.pending_reads())
-      bench_.error(std::string(bench_.inst[w]->name) + ": counter reads left unchecked");
-  report();
-  for (int w = 0; w < 2; ++w) bench_.check_stats(w);
+  final_checks();
 }
 
-}  // namespace
+}  // namespace random_test
 
 bool run_random_test(Bench& bench, const std::string& name) {
-  if (name != "random_policy") return false;
-  RandomPolicy(bench).run();
+  if (name == "random_policy")
+    random_test::RandomPolicy(bench).run();
+  else if (name == "update_stress")
+    random_test::RandomPolicy(bench).run_stress();
+  else
+    return false;
   return true;
 }

@@ -13,7 +13,7 @@ TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp driver.cpp crc.cpp \
 	range_cover.cpp mover.cpp)
 TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_length.cpp \
-	tests_mover.cpp tests_random.cpp tests_fcov.cpp)
+	tests_mover.cpp tests_random.cpp tests_fcov.cpp tests_stress.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
 TOP_CXX_OPT ?= -O2
 TOP_X_ASSIGN ?= --x-assign unique
@@ -85,13 +85,14 @@ $(TOP_FIGURE_RUNS): top-figure.%: $(TOP_HARNESS)
 top-harness-verilator:
 	$(MAKE) --no-print-directory top-harness SIM_CXX=$(VERILATOR) BUILD=$(BUILD)/verilator
 
-# Many seeds of the random policy test, outside CI, for example make regress SEEDS=50
+# Many seeds of the random tests, outside CI, for example make regress SEEDS=50
 SEEDS ?= 20
 FIRST_SEED ?= 1
+REGRESS_TESTS ?= random_policy update_stress
 
 regress: $(TOP_HARNESS)
 	$(PYTHON) dv/scripts/top_runs.py --harness $(TOP_HARNESS) --build $(TOP_BUILD)/regress \
-	  --jobs $(JOBS) --test random_policy --seeds $(SEEDS) --first-seed $(FIRST_SEED)
+	  --jobs $(JOBS) $(addprefix --test ,$(REGRESS_TESTS)) --seeds $(SEEDS) --first-seed $(FIRST_SEED)
 
 # Functional coverage summed over the top-level tests of the suite
 fcov: $(TOP_HARNESS)
