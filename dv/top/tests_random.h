@@ -129,6 +129,8 @@ struct Side {
   bool pair_seen[OP_COUNT][OP_COUNT] = {};
   int last_op = -1;
   std::vector<int> deck;
+  int decks = 0;
+  std::map<int, int> op_of_tag;
 
   // Every state each RSS context has been written to, in command order, and the oldest state
   // that the next result may show

@@ -34,13 +34,18 @@ const uint64_t kStressCycles = 30000;
 void RandomPolicy::stress_step(Side& side) {
   Instance& in = *side.in;
   Driver& d = *in.driver;
+  // A commit holds every later command but invisible bursts for about a thousand cycles, so
+  // it goes into one deck in three
   if (side.deck.empty()) {
-    for (int op = 0; op < OP_COUNT; ++op) side.deck.push_back(op);
+    for (int op = 0; op < OP_COUNT; ++op)
+      if (op != OP_COMMIT || side.decks % 3 == 0) side.deck.push_back(op);
     std::shuffle(side.deck.begin(), side.deck.end(), rng_);
+    ++side.decks;
   }
   const int op = side.deck.back();
   side.deck.pop_back();
-  const size_t before = d.out.size();
+  in.flush_driver();
+  const size_t before = in.ring.queue.size();
   const int stage = pick(in.stages);
   Managed& m = side.managed[static_cast<size_t>(stage)];
   const int segments = in.core.segments();
@@ -265,16 +270,30 @@ void RandomPolicy::stress_step(Side& side) {
   }
 
   in.flush_driver();
+  for (size_t i = before; i < in.ring.queue.size(); ++i) {
+    side.op_of_tag[in.ring.queue[i].tag] = op;
+    if (in.ring.queue[i].expected.status != DEF_ST_OK) ++side.op_errors[op];
+  }
   ++side.ops[op];
   if (side.last_op >= 0) side.pair_seen[side.last_op][op] = true;
   side.last_op = op;
-  for (size_t i = before; i < d.out.size(); ++i)
-    if (d.out[i].expected.status != DEF_ST_OK) ++side.op_errors[op];
 }
 
 void RandomPolicy::stress_report() {
   for (int w = 0; w < 2; ++w) {
     const Side& side = side_[w];
+
+    // Cycles from one completion to the next, charged to the later command's operation
+    uint64_t busy[OP_COUNT] = {};
+    std::vector<std::pair<uint64_t, int>> done;
+    for (const auto& entry : side.in->completion_cycle) {
+      auto op = side.op_of_tag.find(entry.first);
+      if (op != side.op_of_tag.end()) done.push_back({entry.second, op->second});
+    }
+    std::sort(done.begin(), done.end());
+    for (size_t i = 1; i < done.size(); ++i)
+      busy[done[i].second] += done[i].first - done[i - 1].first;
+
     int pairs = 0;
     for (int a = 0; a < OP_COUNT; ++a)
       for (int b = 0; b < OP_COUNT; ++b) pairs += side.pair_seen[a][b];
@@ -282,9 +301,10 @@ void RandomPolicy::stress_report() {
                 side.in->name, static_cast<unsigned long long>(side.in->ring.completions), pairs,
                 OP_COUNT * OP_COUNT);
     for (int op = 0; op < OP_COUNT; ++op) {
-      std::printf("  %-18s %6llu, %llu refused as expected\n", kOpNames[op],
+      std::printf("  %-18s %6llu, %llu refused as expected, %llu cycles\n", kOpNames[op],
                   static_cast<unsigned long long>(side.ops[op]),
-                  static_cast<unsigned long long>(side.op_errors[op]));
+                  static_cast<unsigned long long>(side.op_errors[op]),
+                  static_cast<unsigned long long>(busy[op]));
       if (!side.ops[op]) bench_.error(std::string(side.in->name) + ": no " + kOpNames[op] + " was sent");
     }
   }
