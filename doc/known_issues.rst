@@ -226,10 +226,15 @@ Weaknesses
   rule's class codes once, when it is written. These writes are checked by
   their completions and by every result staying unchanged.
 * The reference model lets each header in flight during an RSS key or table
-  write take the old or the new context on its own, so a write that reached
-  the headers out of order would go unseen. ``update_stress`` does not yet
-  check that the headers that see the new context all follow those that see
-  the old one.
+  write take the old or the new context on its own. ``random_policy`` and
+  ``update_stress`` add an order check on top (no result shows an older state
+  of its context than a result before it), which holds only where the states
+  differ in the hash or the queue of the header.
+* ``update_stress`` keeps four commands queued on each ring at all times, but
+  about half of its run is spent in commits, whose time is set about a
+  thousand cycles ahead so that the frame started at that time is accepted
+  after the switch is armed. Only bursts into invisible rules use the update
+  slots then, so the slots are busy for about half of the run.
 * ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
   bins count the sum and not one stage's stash.
 * The longest proofs take 20 s to 35 s of processor time each

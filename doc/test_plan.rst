@@ -229,9 +229,13 @@ each time it runs out, so every order of two operations occurs:
   started on both ports, and NOPs and unknown opcodes.
 
 Every result, completion and counter read is checked against the reference
-model, as in ``random_policy``, and the statistics at the end. The test prints
+model, as in ``random_policy``, and the statistics at the end. In both tests
+each RSS result must also show a state of its context no older than the one
+the result before it showed, so a key or table write takes effect at one point
+in the header order. The test prints
 how many of each operation it sent, how many were refused as the model
-expected, and how many ordered pairs of operations were seen.
+expected, how many ordered pairs of operations were seen, and the cycles
+between completions spent on each operation.
 
 Functional coverage
 -------------------
