@@ -11,6 +11,8 @@
 
 namespace {
 
+const int kNoSlot = 1 << 30;
+
 void fail(const char* msg) {
   std::fprintf(stderr, "driver: %s\n", msg);
   std::abort();
@@ -203,27 +205,28 @@ std::vector<Driver::Row> Driver::rule_rows(int stage, int group, const std::vect
 int Driver::add_rule(int stage, int group, int priority, const std::vector<Pred>& preds,
                      const Action& action) {
   GroupState& g = shadow.stages[stage][group];
-  for (const WildcardRule& r : g.rules)
-    if (r.priority > priority) fail("rules of a group must come in priority order");
   const std::vector<Row> rows = rule_rows(stage, group, preds, action);
 
-  // Place the rows behind the group's live rules, in freed slots first and then in the next
-  // free slots in search order. A freed slot ahead of a live rule of the group would let the
-  // new rule win over an older one.
-  RuleRecord rec{stage, group, {}, sequence_, true};
+  // Place the rows between the group's rules that precede and follow the new one, in freed
+  // slots first and then, when none follows, in the next free slots in search order
+  int low;
+  int high;
+  bounds(stage, group, priority, &low, &high);
+  RuleRecord rec{stage, group, priority, {}, sequence_, true};
   std::set<int>& reusable = reusable_[stage];
-  auto reuse = reusable.upper_bound(last_live_slot(stage, group));
+  auto reuse = reusable.upper_bound(low);
   for (const Row& row : rows) {
     Slot s;
     s.value = row.value;
     s.mask = row.mask;
     s.action = action;
-    if (reuse != reusable.end()) {
+    if (reuse != reusable.end() && *reuse < high) {
       s.physical = *reuse;
       reuse = reusable.erase(reuse);
       ++rows_reused;
     } else {
       Layout& at = next_[stage];
+      if (high != kNoSlot) fail("no freed rows left between the rules of the group");
       if (at.position >= wc_rules_ / 64) fail("wildcard rules full");
       s.physical = at.position * 64 + at.rule;
       if (++at.rule == 64) {
@@ -251,18 +254,31 @@ int Driver::free_rules(int stage) const {
   return wc_rules_ - at.position * 64 - at.rule;
 }
 
-int Driver::last_live_slot(int stage, int group) const {
-  int last = -1;
-  for (const RuleRecord& rec : records_)
-    if (rec.live && rec.stage == stage && rec.group == group)
-      for (int slot : rec.slots) last = std::max(last, slot);
-  return last;
+// Last slot of the live rules that precede a rule of this priority and first slot of those
+// that follow it
+void Driver::bounds(int stage, int group, int priority, int* low, int* high) const {
+  *low = -1;
+  *high = kNoSlot;
+  for (const RuleRecord& rec : records_) {
+    if (!rec.live || rec.stage != stage || rec.group != group) continue;
+    for (int slot : rec.slots) {
+      if (rec.priority <= priority)
+        *low = std::max(*low, slot);
+      else
+        *high = std::min(*high, slot);
+    }
+  }
 }
 
-int Driver::free_rules(int stage, int group) const {
+int Driver::free_rules(int stage, int group, int priority) const {
+  int low;
+  int high;
+  bounds(stage, group, priority, &low, &high);
   const std::set<int>& reusable = reusable_[stage];
-  const auto first = reusable.upper_bound(last_live_slot(stage, group));
-  return free_rules(stage) + static_cast<int>(std::distance(first, reusable.end()));
+  const int freed = static_cast<int>(
+      std::distance(reusable.upper_bound(low), reusable.lower_bound(high)));
+  if (high != kNoSlot) return freed;
+  return freed + std::max(0, free_rules(stage) - reserved_rows);
 }
 
 void Driver::flush() {

@@ -42,7 +42,9 @@ class Driver {
                     const std::vector<ExField>& ex_fields, bool exact);
   void set_default(int stage, int group, const Action& action);
 
-  // Returns the rule id; rules of a group must come in priority order
+  // Returns the rule id. A rule is searched after the group's rules of the same or a lower
+  // priority and ahead of those of a higher one, so a rule of a lower priority than the last
+  // needs freed rows between them (free_rules with its priority).
   int add_rule(int stage, int group, int priority, const std::vector<Pred>& preds,
                const Action& action);
   void delete_rule(int id);
@@ -61,9 +63,11 @@ class Driver {
   // Free rule slots left in a stage above the rows written so far
   int free_rules(int stage) const;
 
-  // Slots a new rule of the group can take: rows of deleted rules that a later commit freed and
-  // that lie behind the group's live rules, then the slots above the rows written so far
-  int free_rules(int stage, int group) const;
+  // Slots a new rule of the group and priority can take: rows of deleted rules that a later
+  // commit freed, between the group's rules that precede it and those that follow it, and the
+  // slots above the rows written so far when none follows, less the reserved rows
+  int free_rules(int stage, int group, int priority) const;
+  int reserved_rows = 0;
 
   // Rows placed by the caller in a physical segment, outside the driver's own layout. The
   // caller keeps the shadow rule set in step with them.
@@ -100,6 +104,7 @@ class Driver {
   struct RuleRecord {
     int stage;
     int group;
+    int priority;
     std::vector<int> slots;
     uint64_t sequence;
     bool live;
@@ -122,7 +127,7 @@ class Driver {
 
   Command header(int opcode, int stage, int beats, const std::string& what);
   const Command& emit(Command c);
-  int last_live_slot(int stage, int group) const;
+  void bounds(int stage, int group, int priority, int* low, int* high) const;
   int sfv_nibble(Field f, int k) const;
   int field_nibbles(Field f) const;
   std::vector<std::pair<uint64_t, uint64_t>> alternatives(const Pred& p) const;

@@ -370,8 +370,10 @@ std::vector<Pred> RandomPolicy::derive_preds(Side& side, const Sample& s,
   return preds;
 }
 
-// Add one rule derived from a sample that reaches the group, and return its rows
-int RandomPolicy::add_rule(Side& side, int stage, int group, int capacity, bool single_row) {
+// Add one rule derived from a sample that reaches the group, after the group's rules or ahead
+// of them, and return its rows
+int RandomPolicy::add_rule(Side& side, int stage, int group, int capacity, bool single_row,
+                           bool front) {
   Driver& d = *side.in->driver;
   GroupInfo& gi = side.group(stage, group);
   const Sample& s = reaching_sample(side, stage, group);
@@ -386,9 +388,29 @@ int RandomPolicy::add_rule(Side& side, int stage, int group, int capacity, bool 
   Target t;
   t.spec = s.spec;
   t.preds = preds;
-  t.rule_id = d.add_rule(stage, group, gi.next_priority++, preds, action);
+  t.rule_id = d.add_rule(stage, group, front ? --gi.first_priority : gi.next_priority++, preds,
+                         action);
   side.targets.push_back(t);
   return static_cast<int>(rows);
+}
+
+// Rules into one stage, half of them ahead of their group's rules where deletes freed rows
+// there, as one burst or a few
+void RandomPolicy::add_rules(Side& side, int stage, int count) {
+  Driver& d = *side.in->driver;
+  std::vector<int> groups;
+  for (int g : side.groups[stage])
+    if (g != kManagedGroup) groups.push_back(g);
+  for (int i = 0; i < count; ++i) {
+    const int group = groups[static_cast<size_t>(pick(static_cast<int>(groups.size())))];
+    const GroupInfo& gi = side.group(stage, group);
+    const bool front = chance(50) && d.free_rules(stage, group, gi.first_priority - 1) > 0;
+    const int capacity =
+        d.free_rules(stage, group, front ? gi.first_priority - 1 : gi.next_priority);
+    if (capacity <= 0) break;
+    add_rule(side, stage, group, capacity, capacity < 4, front);
+  }
+  d.flush();
 }
 
 // Driver rules up to the given share of the searched positions ahead of the managed one
@@ -595,18 +617,8 @@ void RandomPolicy::churn_step(Side& side) {
   const int op = pick(100);
   if (op < 12) {
     // A burst or a single rule into the free rows
-    const int stage = pick(in.stages);
-    std::vector<int> groups;
-    for (int g : side.groups[stage])
-      if (g != kManagedGroup) groups.push_back(g);
     const int count = chance(30) ? 1 : 2 + pick(16);
-    for (int i = 0; i < count; ++i) {
-      const int group = groups[static_cast<size_t>(pick(static_cast<int>(groups.size())))];
-      const int capacity = d.free_rules(stage, group) - kSegmentRules;
-      if (capacity <= 0) break;
-      add_rule(side, stage, group, capacity, capacity < 4);
-    }
-    d.flush();
+    add_rules(side, pick(in.stages), count);
     ++(count == 1 ? side.single_inserts : side.bursts);
   } else if (op < 24) {
     // Delete a live driver rule
@@ -955,6 +967,7 @@ void RandomPolicy::setup(double fill_low, bool whole_stage) {
   for (int w = 0; w < 2; ++w) {
     Side& side = side_[w];
     side.in = bench_.inst[w].get();
+    side.in->driver->reserved_rows = kSegmentRules;
     side.in->on_result = [this, w](const Expected& e, const Result& got) {
       check_rss_order(side_[w], e, got);
     };

@@ -65,6 +65,7 @@ struct GroupInfo {
   std::vector<Field> fields;
   int exact_kind = -1;
   int next_priority = 0;
+  int first_priority = 0;
 };
 
 // A rule, flow or managed rule that traffic is drawn from
@@ -176,7 +177,8 @@ class RandomPolicy {
   const Sample& reaching_sample(Side& side, int stage, int group);
   std::vector<Pred> derive_preds(Side& side, const Sample& s, const std::vector<Field>& fields,
                                  bool single_row);
-  int add_rule(Side& side, int stage, int group, int capacity, bool single_row);
+  int add_rule(Side& side, int stage, int group, int capacity, bool single_row, bool front = false);
+  void add_rules(Side& side, int stage, int count);
   void fill_stage(Side& side, int stage, double fraction);
   void write_managed(Side& side, Managed& m, bool replace);
   void add_flow(Side& side, int stage, int group);

@@ -51,22 +51,10 @@ void RandomPolicy::stress_step(Side& side) {
   const int segments = in.core.segments();
 
   switch (op) {
-    case OP_BURST: {
-      // A burst or a single rule, into freed rows where the group allows
-      std::vector<int> groups;
-      for (int g : side.groups[stage])
-        if (g != kManagedGroup) groups.push_back(g);
-      const int count = chance(30) ? 1 : 2 + pick(16);
-      for (int i = 0; i < count; ++i) {
-        const int group = groups[static_cast<size_t>(pick(static_cast<int>(groups.size())))];
-        const int capacity = d.free_rules(stage, group) - kSegmentRules;
-        if (capacity <= 0) break;
-        add_rule(side, stage, group, capacity, capacity < 4);
-      }
-      d.flush();
+    case OP_BURST:
+      add_rules(side, stage, chance(30) ? 1 : 2 + pick(16));
       ++side.bursts;
       break;
-    }
     case OP_RULE_DELETE: {
       std::vector<size_t> live;
       for (size_t i = 0; i < side.targets.size(); ++i)
