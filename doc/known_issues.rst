@@ -230,6 +230,10 @@ Weaknesses
   ``update_stress`` add an order check on top (no result shows an older state
   of its context than a result before it), which holds only where the states
   differ in the hash or the queue of the header.
+* To start a frame in the cycle whose time equals a commit's time, the MAC
+  model holds a frame that would still be on the tap in that cycle, so the
+  port idles for up to one frame before it and then starts that frame ahead
+  of its line-rate pace.
 * ``update_stress`` keeps four commands queued on each ring at all times, but
   about half of its run is spent in commits, whose time is set about a
   thousand cycles ahead so that the frame started at that time is accepted
