@@ -25,7 +25,7 @@ Bits get_bits(const uint32_t* words, int n, int width) {
   return b;
 }
 
-// Bytes kept in one beat of a frame that has that many left
+// Bytes kept in one beat of a frame, before the clip at its end
 int beat_size(const Frame& f, int beat) {
   const size_t index = static_cast<size_t>(beat);
   return beat < 2 || index >= f.beat_bytes.size() ? 64 : f.beat_bytes[index];
@@ -58,7 +58,8 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
       if (next_start_ps_ < now_ps) next_start_ps_ = now_ps;
       return beat;
     }
-    if (paced && next_start_ps_ >= now_ps + kPeriodPs && cycle != start_at) return beat;
+    const bool timed = start_at != 0 && cycle == start_at;
+    if (paced && next_start_ps_ >= now_ps + kPeriodPs && !timed) return beat;
 
     // Hold a frame that would still be on the tap when a timed start is due
     if (start_at > cycle) {
@@ -66,7 +67,7 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
       const uint64_t beats = beat_count(next) + static_cast<uint64_t>(next.beat_gap);
       if (cycle + beats >= start_at) return beat;
     }
-    if (cycle == start_at) ++timed_starts;
+    if (timed) ++timed_starts;
     if (cycle >= start_at) start_at = 0;
 
     // Start the next frame and book its line time
