@@ -217,6 +217,18 @@ Weaknesses
   live rules of the new rule's group, because a row ahead of them would win
   over an older rule. Rows ahead of every live rule of a group stay unused
   until a rule of another group takes them.
+* ``random_policy`` reused no freed wildcard row in seeds 1 and 2, because its
+  short command phase seldom has a delete, a commit and then a burst into the
+  same stage. ``update_stress`` reused 2 to 9 rows per instance in each of its
+  suite seeds.
+* A run of ``update_stress`` sees about half to two thirds of the 484 ordered
+  pairs of its 22 operations (227 to 303 in the suite seeds), so every order
+  is reached only over several seeds (``make regress``). Pairs with a commit
+  are the rarest, because a commit goes into one deck in three.
+* The random tests charge few meter differences at ``tlast`` (0 to 4 per
+  instance in a suite seed), because a charge needs a metered header whose
+  frame ends late and whose IP length differs from the frame. The length
+  tests cover the charges.
 * ``update_stress`` writes meters that no action names, because the reference
   model cannot follow a meter whose configuration changes while headers that
   use it are in flight. Meter writes under traffic are therefore checked by
