@@ -170,14 +170,6 @@ Weaknesses
   so their failures are not in it. Such a failure still fails ``make test``,
   because the simulator then ends with an error exit, but the log ends with
   ``TEST PASSED``.
-* The update testbench requires at least 20 of its mover inserts to move an
-  entry, and how many do depends on the random keys drawn before them. A
-  draft of the beat count cases that drew random profiles and rules brought
-  seed 3 below 20 with no change to the RTL, so a change to earlier stimulus
-  can trip that check. The beat count cases now use fixed contents. In a
-  plain Verilator build (``make coverage``) seed 3 draws other keys and gets
-  19, with the testbench of ``8a7c1ba`` and of ``3b48ede`` alike, so that run
-  fails there while the simulator's passes.
 * The frame end report queues are sized from the slot arithmetic (20 reports
   per receive port, 11 per transmit port) and the counter checker asserts
   that bound. ``length_overdrive`` drives every port with back-to-back

@@ -2381,6 +2381,7 @@ module tb_update;
     int moves_before = mover_moves;
     int failures_before = mover_failures;
     int stage = NUM_STAGES - 1;
+    int round;
     $display("[%0d] test: inserts into full buckets through the mover", cycle);
 
     // One move: the table-0 bucket gives way 0 to an entry whose other bucket has room
@@ -2405,8 +2406,11 @@ module tb_update;
     compare_tables("one move");
 
     // Keys crowded into 16 buckets per table, with deletes and commits between them, so
-    // that paths grow long, entries visible in one epoch move, and the stash fills
-    for (int round = 0; round < 6; round++) begin
+    // that paths grow long, entries visible in one epoch move, and the stash fills. Add
+    // rounds past the sixth, up to ten, while fewer than 20 inserts have used the mover,
+    // because the count depends on the random keys that the simulator draws.
+    round = 0;
+    while ((round < 6) || ((round < 10) && (mover_paths - paths_before < 20))) begin
       for (int i = 0; i < 40; i++) begin
         key = key_for(100 + $urandom_range(15), 200 + $urandom_range(15));
         keys.push_back(key);
@@ -2423,6 +2427,7 @@ module tb_update;
       expect_status(beats, `DFC_ST_OK, "commit between rounds");
       drain();
       compare_tables($sformatf("commit after round %0d", round));
+      round++;
     end
     compare_events("mover");
     checks++;
