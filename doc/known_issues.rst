@@ -8,22 +8,6 @@ failures are reported as known and do not fail the target.
 Features not built yet
 ----------------------
 
-* Line and branch coverage has not been measured over the suite.
-  ``make coverage`` builds the top-level harness and the unit testbenches in
-  Verilator with line and branch coverage, runs the suite, and tabulates the
-  coverage points of each RTL file against 90%. Its one run, on the RTL of
-  commit 3a53f7c, gave no table for the suite. The harness build took about
-  an hour on the shared machine. Every top-level test and the ``cntmtr`` unit
-  test then stopped on the counter checker's ``bank_response_held``
-  assertion, which fails under Verilator shortly after reset and passes in
-  the simulator. The ``parser`` and ``ram`` testbenches were not built
-  because of a fault in the script, fixed since, the ``update`` build ran out
-  of memory, and the ``core`` build was stopped unfinished. Until a full
-  table exists, every unit counts as under target.
-* The four unit tests that did run (``compress``, ``exact``, ``rss`` and
-  ``wcam``) cover 13 RTL files. By these tests alone, three files are under
-  90%: ``dfc_compress`` (59.4% of lines, 68.6% of branches), ``dfc_crc`` (no
-  line covered) and ``dfc_toeplitz`` (50.0% of branches).
 * The equivalence check of a routed netlist is not built. The whole of
   ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
   of memory after 10 minutes 46 seconds in mapping), so ``make synth-block``
@@ -330,6 +314,35 @@ Weaknesses
 * The ``wcam`` testbench drives ``upd_early`` itself, one cycle ahead of
   ``upd``. In the stage it comes from the marker pipeline, and the wcam
   checker asserts that ``upd`` follows it.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` measures the lines and branches of every RTL file over the
+whole suite. Its table and every uncovered or excluded line and branch, each
+with its reason, are in ``doc/coverage_gaps.rst``, which the target generates.
+
+* ``dfc_crc`` does not meet the 90% target, because it has no coverage point.
+  It holds a constant function and continuous assignments only, and Verilator
+  counts no line or branch in either.
+* ``dfc_top`` does not meet the 90% target for the same reason. It holds
+  instances and continuous assignments only.
+* Verilator places no line or branch point on a continuous assignment, so
+  logic written as ``assign`` statements (and the ``?:`` inside them) is not
+  measured in any unit.
+* A point counts as covered when any instance of its file reached it, so a
+  line reached only in the transmit core also counts for every receive stage.
+* Three runs of lines and branches, in ``dfc_parse_tunnel_ext``, ``dfc_regs``
+  and ``dfc_update_decode``, are reached by no test. Each of these units is
+  still above 90%, and each run is listed with its reason.
+* Seed 3 of the ``update`` unit test fails under Verilator in
+  ``make coverage``, so its coverage is missing from the table. Only 19
+  inserts went through the mover where the test asks for 20, because Verilator
+  draws a different random sequence from the simulator's. The test passes in
+  ``make test``.
+* The unit testbenches are built with loop unrolling limited to four
+  iterations, because Verilator's default unrolling of the update testbench
+  took more than 5.5 GB. The limit changes no behaviour.
 
 Functional coverage not reached
 -------------------------------

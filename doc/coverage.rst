@@ -1,0 +1,89 @@
+Line and branch coverage
+========================
+
+You measure the line and branch coverage of the RTL with::
+
+   make coverage
+
+The target builds the top-level harness and every unit testbench in Verilator
+with line coverage, runs the whole suite on them, merges the data and writes a
+table by unit. Each unit of the table is one RTL file. The suite is the same as
+in ``make test``: every seed of every unit in ``dv/unit`` and every line of
+``dv/top/tests.list``. The target is not part of CI.
+
+The result is written to ``doc/coverage_gaps.rst``, which holds the table and
+every uncovered or excluded line and branch by file and line with its reason.
+That file is generated, so you change the reasons in
+``dv/scripts/coverage_reasons.txt`` and run the target again. The merged data is
+left in ``coverage/merged.dat`` in the build folder, with an lcov copy in
+``coverage/merged.info``.
+
+Target
+------
+
+Every unit must reach 90% of its lines and 90% of its branches. A line or
+branch that no test reaches is either covered by a new test or listed with its
+reason. A unit that has no coverage point at all does not meet the target.
+
+What is counted
+---------------
+
+Verilator places a line point on every block of procedural code and a branch
+point on each arm of an ``if``, of a ``?:`` inside procedural code and of a
+``case``. A point counts as covered when any instance of its file reached it,
+in any test. Continuous assignments carry no point, so logic written as
+``assign`` statements is not measured, and a file made only of instances and
+assignments has no point.
+
+A point is excluded only when it cannot be reached in the built design, for
+example a constant function that runs when the design is elaborated, or a loop
+guard that is always true at the built sizes. Each exclusion is a line of
+``dv/scripts/coverage_reasons.txt`` and is listed in the generated file.
+
+Build and run
+-------------
+
+The coverage build is tuned for build time and memory rather than run speed.
+Modules are kept apart (``-fno-inline``), so every instance of one parameter set
+shares its code, and the output is split into small files compiled one per job
+(``--output-split``, ``--output-split-cfuncs`` and ``--output-groups 0``). The
+fast path is compiled with ``-O1`` and the slow path with ``-O0``. One harness
+build serves every top-level test. The unit testbenches are built one at a time
+while the top-level tests run, so the build and the runs stay within 4 GB.
+
+=======================  ===================================================
+Variable                 Meaning
+=======================  ===================================================
+``COVERAGE_JOBS``        Compile jobs of the harness, and tests run at a time
+                         (4)
+``COVERAGE_BUILD_JOBS``  Compile jobs of each unit testbench build (3)
+``TEST_TIMEOUT``         Wall-clock limit of one test in seconds
+=======================  ===================================================
+
+A test that fails, times out, writes no coverage data or cannot be built makes
+the target fail, with a line that names it. So does a unit under target. A test
+listed as a known failure still counts its coverage and does not fail the
+target.
+
+Run time
+--------
+
+These times were measured by ``make coverage`` on the shared machine, at a
+load average between 30 and 38 on eight cores, so an idle machine is faster.
+
+====================================  ==========================================
+Step                                  Time
+====================================  ==========================================
+Harness, first build                  16 min 39 s with four jobs (commit c58cd1c)
+Harness, after RTL changes            13 min 36 s with three jobs, 1.7 GB at the
+                                      peak of the whole run (commit 8663675)
+Harness, one grouped build before     about 60 min
+Core testbench                        9 to 13 min
+Other unit testbenches                2 to 6 min each
+The 56 top-level tests, three at      about 9 min, ``exact_fill`` alone 5 min
+a time
+====================================  ==========================================
+
+Verilator leaves an output file untouched when its text is the same, so a
+rebuild recompiles only the files whose text changed. A change that renumbers
+the split files, such as a new module, recompiles nearly all of them.
