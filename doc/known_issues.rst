@@ -148,10 +148,10 @@ Weaknesses
   before one header only when they number five or fewer. Beyond that it takes
   them in the order of their earliest placement. The tests do not reach six,
   because each port holds at most one update.
-* The core testbench adds the failure counts of the unit checkers of both
-  cores to its verdict. The port checkers keep no count, and the checkers of
-  the wildcard segments and RAM wrappers sit in too many instances to name,
-  so their failures are not in it. Such a failure still fails ``make test``,
+* The core testbench adds the failure counts of the port checkers and of
+  the unit checkers of both cores to its verdict. The checkers of the
+  wildcard segments and RAM wrappers sit in too many instances to name, so
+  their failures are not in it. Such a failure still fails ``make test``,
   because the simulator then ends with an error exit, but the log ends with
   ``TEST PASSED``.
 * The frame end report queues are sized from the slot arithmetic (20 reports

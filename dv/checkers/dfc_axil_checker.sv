@@ -24,6 +24,8 @@ module dfc_axil_checker (
     input logic [1:0]                rresp
 );
 
+  int failures = 0;
+
   // Count requests and responses
   logic [7:0] aw_done;
   logic [7:0] w_done;
@@ -51,57 +53,90 @@ module dfc_axil_checker (
   a_aw_held :
   assert property (@(posedge clk) disable iff (rst)
       awvalid && !awready |=> awvalid && $stable(awaddr))
-  else $error("%m: AW changed before awready");
+  else begin
+    failures++;
+    $error("%m: AW changed before awready");
+  end
 
   a_w_held :
   assert property (@(posedge clk) disable iff (rst)
       wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb))
-  else $error("%m: W changed before wready");
+  else begin
+    failures++;
+    $error("%m: W changed before wready");
+  end
 
   a_b_held :
   assert property (@(posedge clk) disable iff (rst)
       bvalid && !bready |=> bvalid && $stable(bresp))
-  else $error("%m: B changed before bready");
+  else begin
+    failures++;
+    $error("%m: B changed before bready");
+  end
 
   a_ar_held :
   assert property (@(posedge clk) disable iff (rst)
       arvalid && !arready |=> arvalid && $stable(araddr))
-  else $error("%m: AR changed before arready");
+  else begin
+    failures++;
+    $error("%m: AR changed before arready");
+  end
 
   a_r_held :
   assert property (@(posedge clk) disable iff (rst)
       rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp))
-  else $error("%m: R changed before rready");
+  else begin
+    failures++;
+    $error("%m: R changed before rready");
+  end
 
   // Known valids
   a_valid_known :
   assert property (@(posedge clk)
       !$isunknown({awvalid, wvalid, bvalid, arvalid, rvalid}))
-  else $error("%m: a valid is unknown");
+  else begin
+    failures++;
+    $error("%m: a valid is unknown");
+  end
 
   // Responses only to requests, and always OKAY
   a_b_after_write :
   assert property (@(posedge clk) disable iff (rst)
       bvalid |-> aw_done != b_done && w_done != b_done)
-  else $error("%m: B without a write");
+  else begin
+    failures++;
+    $error("%m: B without a write");
+  end
 
   a_r_after_read :
   assert property (@(posedge clk) disable iff (rst) rvalid |-> ar_done != r_done)
-  else $error("%m: R without a read");
+  else begin
+    failures++;
+    $error("%m: R without a read");
+  end
 
   a_bresp_okay :
   assert property (@(posedge clk) disable iff (rst) bvalid |-> bresp == 2'b00)
-  else $error("%m: write response not OKAY");
+  else begin
+    failures++;
+    $error("%m: write response not OKAY");
+  end
 
   a_rresp_okay :
   assert property (@(posedge clk) disable iff (rst) rvalid |-> rresp == 2'b00)
-  else $error("%m: read response not OKAY");
+  else begin
+    failures++;
+    $error("%m: read response not OKAY");
+  end
 
   // Not ready and nothing valid in reset
   a_idle_in_reset :
   assert property (@(posedge clk)
       rst |-> !awready && !wready && !arready && !bvalid && !rvalid)
-  else $error("%m: register port active in reset");
+  else begin
+    failures++;
+    $error("%m: register port active in reset");
+  end
 
 endmodule
 

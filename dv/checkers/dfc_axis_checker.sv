@@ -15,36 +15,56 @@ module dfc_axis_checker #(
     input logic             tlast
 );
 
+  int failures = 0;
+
   // Hold a stalled beat
   a_valid_held :
   assert property (@(posedge clk) disable iff (rst) tvalid && !tready |=> tvalid)
-  else $error("%m: tvalid dropped before tready");
+  else begin
+    failures++;
+    $error("%m: tvalid dropped before tready");
+  end
 
   a_data_stable :
   assert property (@(posedge clk) disable iff (rst)
       tvalid && !tready |=> $stable(tdata) && $stable(tlast))
-  else $error("%m: beat changed while stalled");
+  else begin
+    failures++;
+    $error("%m: beat changed while stalled");
+  end
 
   // Known handshake signals
   a_valid_known :
   assert property (@(posedge clk) !$isunknown(tvalid))
-  else $error("%m: tvalid is unknown");
+  else begin
+    failures++;
+    $error("%m: tvalid is unknown");
+  end
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(tready))
-  else $error("%m: tready is unknown");
+  else begin
+    failures++;
+    $error("%m: tready is unknown");
+  end
 
   // Idle in reset
   if (DUT_DRIVES_VALID) begin : g_valid_reset
     a_no_valid_in_reset :
     assert property (@(posedge clk) rst |-> !tvalid)
-    else $error("%m: tvalid high in reset");
+    else begin
+      failures++;
+      $error("%m: tvalid high in reset");
+    end
   end
 
   if (DUT_DRIVES_READY) begin : g_ready_reset
     a_no_ready_in_reset :
     assert property (@(posedge clk) rst |-> !tready)
-    else $error("%m: tready high in reset");
+    else begin
+      failures++;
+      $error("%m: tready high in reset");
+    end
   end
 
 endmodule

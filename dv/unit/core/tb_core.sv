@@ -1013,7 +1013,11 @@ module tb_core;
     for (int inst = 0; inst < INSTANCES; inst++) begin
       $display("%s: %0d results checked", NAME[inst], results_seen[inst]);
     end
-    checker_failures = u_dut.u_rx_core.u_core_checker.failures +
+    checker_failures = u_dut.rx_axil_checker.failures + u_dut.tx_axil_checker.failures +
+        u_dut.rx_cmd_checker.failures + u_dut.rx_cpl_checker.failures +
+        u_dut.rx_res_checker.failures + u_dut.tx_cmd_checker.failures +
+        u_dut.tx_cpl_checker.failures + u_dut.tx_res_checker.failures +
+        u_dut.u_rx_core.u_core_checker.failures +
         u_dut.u_tx_core.u_core_checker.failures +
         u_dut.u_rx_core.u_ingress.u_ingress_checker.failures +
         u_dut.u_tx_core.u_ingress.u_ingress_checker.failures;
