@@ -571,7 +571,8 @@ may be outstanding, and AW and W may arrive in either order.
 ======  =============  ====  ========  ==============================================
 Offset  Name           Kind  Reset     Fields
 ======  =============  ====  ========  ==============================================
-0x000   ID             RO    44464301  block identification
+0x000   ID             RO    44464310  [31:8] 0x444643 ("DFC"), [7:4] major and
+                                       [3:0] minor version (1.0)
 0x004   BUILD          RO              [3:0] stages, [7:4] direction (0 receive,
                                        1 transmit), [15:8] L
 0x008   SIZES          RO              [15:0] wildcard rules, [31:16] exact buckets

@@ -3,8 +3,10 @@
 #ifndef DFC_REGS_H
 #define DFC_REGS_H
 
-/* Identification */
-#define DFC_ID_VALUE 0x44464301u
+/* Identification: "DFC" in [31:8], major version [7:4], minor version [3:0] */
+#define DFC_ID_VALUE 0x44464310u
+#define DFC_ID_MAJOR(id) (((id) >> 4) & 0xFu)
+#define DFC_ID_MINOR(id) ((id) & 0xFu)
 
 /* Register offsets */
 #define DFC_REG_ID           0x000u

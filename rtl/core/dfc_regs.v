@@ -48,7 +48,7 @@ module dfc_regs #(
 
   localparam DW = `DFC_AXIL_DW;
   localparam WORD_W = `DFC_AXIL_AW - 2;
-  localparam [DW-1:0] BLOCK_ID = 32'h44464301;
+  localparam [DW-1:0] BLOCK_ID = 32'h44464310;
   localparam RESP_OKAY = 2'b00;
 
   // Word addresses

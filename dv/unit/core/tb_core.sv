@@ -18,6 +18,9 @@ module tb_core;
   localparam int LATENCY[INSTANCES] = '{60, 33};
   localparam string NAME[INSTANCES] = '{"rx", "tx"};
 
+  // Identification, version 1.0
+  localparam logic [31:0] BLOCK_ID = 32'h44464310;
+
   // Register offsets
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_BUILD = 12'h004;
@@ -802,7 +805,7 @@ module tb_core;
         id = rdata[0];
         @(negedge clk);
         rready[0] = 1'b0;
-        if (id !== 32'h44464301) begin
+        if (id !== BLOCK_ID) begin
           failures++;
           $error("rx: ID reads %h in the first cycle after reset", id);
         end
@@ -894,7 +897,7 @@ module tb_core;
     // Identification
     $display("identification registers");
     for (int inst = 0; inst < INSTANCES; inst++) begin
-      expect_reg(inst, REG_ID, 32'h44464301, "ID");
+      expect_reg(inst, REG_ID, BLOCK_ID, "ID");
       expect_reg(inst, REG_BUILD, {16'd0, 8'(LATENCY[inst]), 4'(inst), 4'(STAGES[inst])}, "BUILD");
       expect_reg(inst, REG_SIZES, {16'(BUCKETS[inst]), 16'(RULES[inst])}, "SIZES");
       expect_reg(inst, REG_VXLAN_PORT, 32'd4789, "VXLAN_PORT");
