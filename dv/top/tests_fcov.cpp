@@ -568,7 +568,7 @@ void PathTest::run() {
   }
   bench_.watchdog = bench_.cycle + 150000 * lengths.size();
 
-  // Group with an exact five-tuple and a marking default
+  // Define the group in every stage, each default jumping to the next and the last marking
   for (int w : which_) {
     Instance& in = *bench_.inst[w];
     for (int p = 0; p < 2; ++p) bench_.set_port_config(w, p, kPathGroup, 40 + p);
@@ -587,7 +587,7 @@ void PathTest::run() {
   }
   commit_and_wait("the group");
 
-  // Chains on distinct buckets, and keys for them
+  // Plan chains on distinct buckets and find their keys
   for (int w : which_) {
     runs_[w]->plan(lengths);
     runs_[w]->find_keys(0x0A400000u + static_cast<uint32_t>(w) * 0x10000000u);
@@ -599,8 +599,8 @@ void PathTest::run() {
   commit_and_wait("the chain inserts and their commit");
   look_up_all("after the chains are filled");
 
-  // Each walk under lookups in every slot: port 0 carries one moved flow alone, port 1 the
-  // others and the new key in turn
+  // Walk each chain under lookups in every slot. Port 0 carries one moved flow alone, and port
+  // 1 the others and the new key in turn.
   fill_.flow_of = [this](int w, size_t index) { return runs_[w]->flows[index].flow; };
   fill_.on_frame = [this](int w, int frame_id, size_t index) {
     runs_[w]->frame_flow[frame_id] = index;
@@ -636,7 +636,7 @@ void PathTest::run() {
     look_up_all(after);
   }
 
-  // A delete of each moved flow reports the place its move gave it
+  // Delete each moved flow, which reports the place its move gave it
   std::printf("delete each moved flow from its new place\n");
   for (int w : which_) {
     PathRun& r = *runs_[w];
@@ -912,8 +912,8 @@ void StashTest::run() {
   bench_.watchdog = bench_.cycle + 400000;
   which_ = instances_of(bench_);
 
-  // A group in every stage with an exact five-tuple. Each default jumps to the next stage's
-  // group, and the last one marks.
+  // Define a group in every stage with an exact five-tuple. Each default jumps to the next
+  // stage's group, and the last one marks.
   for (int w : which_) {
     Instance& in = *bench_.inst[w];
     Driver& d = *in.driver;
@@ -941,7 +941,7 @@ void StashTest::run() {
       }
     };
 
-    // Keys that share both buckets, on other buckets in every stage
+    // Find keys that share both buckets, on other buckets in every stage
     stages_[w].resize(static_cast<size_t>(in.stages));
     for (int s = 0; s < in.stages; ++s) {
       StageKeys& k = stages_[w][static_cast<size_t>(s)];
@@ -976,16 +976,16 @@ void StashTest::run() {
   commit_and_wait("the inserts and their commit");
   look_up_all("with every stash full");
 
-  // With every stash full, each stage refuses one more
+  // Refuse one more insert in every stage with every stash full
   std::printf("an insert refused in every stage\n");
   for (int w : which_)
     for (size_t s = 0; s < stages_[w].size(); ++s) insert(w, static_cast<int>(s), stored);
   wait_rings("the refused inserts");
   check_stash("after the refusals");
 
-  // Deletes differ by stage: a stash entry, a table-0 way, a stash entry and a table-1 way, or
-  // nothing. Retries before the commit are refused again, because a delete frees its place
-  // only at the commit.
+  // Delete a stash entry, a table-0 way, a stash entry and a table-1 way, or nothing, by stage.
+  // Retries before the commit are refused again, because a delete frees its place only at the
+  // commit.
   std::printf("delete by stage, and retry before the commit\n");
   for (int w : which_)
     for (size_t s = 0; s < stages_[w].size(); ++s) {
@@ -1004,7 +1004,7 @@ void StashTest::run() {
   check_stash("after the commit that frees the deleted places");
   look_up_all("after the deletes and their commit");
 
-  // Retries after the commit take the freed stash entries, and the last stage still refuses
+  // Retry after the commit, into the freed stash entries, while the last stage still refuses
   std::printf("retry after the commit\n");
   for (int w : which_)
     for (size_t s = 0; s < stages_[w].size(); ++s) {
@@ -1188,7 +1188,7 @@ void ProtoTest::run() {
   U128 prefix;
   prefix.hi = 0x20010DB8ull << 32;
 
-  // Exact flows on the inner tuple, rules on the tunnel and the inner source, and an RSS
+  // Store exact flows on the inner tuple, rules on the tunnel and the inner source, and an RSS
   // context over the inner IPv6 addresses and ports
   for (int w : which_) {
     Instance& in = *bench_.inst[w];
@@ -1242,7 +1242,7 @@ void ProtoTest::run() {
       },
       20000, "the rules");
 
-  // Every kind on both ports, in a shuffled order, paced and then back to back
+  // Send every kind on both ports in a shuffled order, paced and then back to back
   const int rounds = 8;
   std::vector<int> order;
   for (int r = 0; r < rounds; ++r)
@@ -1379,7 +1379,7 @@ void TunnelPortTest::run() {
   bench_.watchdog = bench_.cycle + 100000;
   which_ = instances_of(bench_);
 
-  // A rule per tunnel type, and GRE without its key on a zero tunnel ID
+  // Write a rule per tunnel type, and one for GRE without its key on a zero tunnel ID
   for (int w : which_) {
     Instance& in = *bench_.inst[w];
     Driver& d = *in.driver;
@@ -1454,7 +1454,7 @@ void TunnelPortTest::run() {
               {"udp on the geneve reset port", 0, geneve, false, false, 0},
               {"udp on the gtpu reset port", 0, gtpu, false, false, 0}});
 
-  // A write with one byte strobe changes only the low byte of the port
+  // Write the low byte of each port alone, which leaves its high byte
   std::printf("write the low byte of each port alone\n");
   const uint16_t low[3] = {static_cast<uint16_t>((moved[0] & 0xFF00) | 0x5A),
                            static_cast<uint16_t>((moved[1] & 0xFF00) | 0xA5),
