@@ -253,9 +253,10 @@ Bins               Counted when
 =================  ==============================================================
 corner.*           A header's timestamp equals a commit's time; a flow is looked
                    up in every slot of its port while the mover displaces it
-                   (``exact_fill``, ``exact_paths``); 64 results in a row on one counter set and
-                   one meter; IPv6 extension headers push L4 past the window; an
-                   insert refused with STASH_FULL succeeds after a delete.
+                   (``exact_fill``, ``exact_paths``); 64 results in a row on one
+                   counter set and one meter; IPv6 extension headers push L4
+                   past the window; an insert refused with STASH_FULL succeeds
+                   after a delete.
 proto.*            A header parses without error, by outer L3, tunnel, inner L3
                    and innermost L4 (non-IP frames in ``proto.l2``).
 tunnel.*           Inner Ethernet or inner IP for each tunnel.
@@ -267,7 +268,8 @@ jump.*, lookup.*   Stages looked up per header, a jump over a stage, and the hit
 mover.*            A successful insert by its displacements (0 to 8, from the
                    reference model's path, placed as the completion says), a
                    stash placement and a refusal.
-stash.used.*       Each value of ``STASH_USED`` read from 0 to 16.
+stash.used.*       Each value of ``STASH_USED`` read from 0 to 16, and any value
+                   above 16 (stash entries in more than one stage).
 queue.*            A header queue with four waiting, and a refused header.
 =================  ==============================================================
 
