@@ -19,7 +19,7 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
 
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.30
 
 # Place by wirelength alone and repair timing after placement, as in the stage
 export GPL_TIMING_DRIVEN = 0

@@ -15,7 +15,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY = 0.60
+# Spread the cells over the free rows. At 0.60 they packed into an eighth of
+# the core, and the transmit stage missed by 2,276 ps after placement and
+# resizing, against 1,256 ps at 0.30.
+export PLACE_DENSITY = 0.30
 
 # Place by wirelength alone and repair timing after placement. The timing and
 # routability passes of global placement took 39 minutes on this level, and the
