@@ -140,13 +140,16 @@ def main():
         if error:
             failed.append(f"{unit}: {error}")
             continue
-        for seed in run_tests.read_seeds(unit_dir / "seeds"):
-            log_path = work / f"seed_{seed}.log"
-            status_path = work / f"seed_{seed}.status"
+        for seed, defines in run_tests.read_seeds(unit_dir / "seeds"):
+            label = "_".join([str(seed)] + defines)
+            log_path = work / f"seed_{label}.log"
+            status_path = work / f"seed_{label}.status"
             status_path.unlink(missing_ok=True)
             command = ["poppy", "sim", "-nospecify", "--seed", str(seed), "--status", str(status_path),
-                       "--status-ended", f"+build_dir={out / 'prepared' / unit}", "-f", str(files),
-                       str(unit_dir / f"tb_{unit}.sv"), "--top", f"tb_{unit}"]
+                       "--status-ended", f"+build_dir={out / 'prepared' / unit}", "-f", str(files)]
+            command += [f"+define+{define}" for define in defines]
+            command += [str(unit_dir / f"tb_{unit}.sv"), "--top", f"tb_{unit}"]
+            seed = " ".join([str(seed)] + defines)
             log(f"{unit} seed {seed} on {Path(netlist).name}")
             code = run_tests.run_command(command, ROOT, log_path, args.timeout)
             if code is None:
