@@ -1,11 +1,14 @@
 // Counter and meter checker on the netlist
 
-// Bind the checker to the ports of the netlist's wrapper. The bank response
-// and bucket limit checks probe registers that the netlist does not keep, so
-// their probes are tied to values under which those two checks never fire.
-// Every other check runs as in RTL.
+// Bind the checker to the ports of the netlist's wrapper. The bank response,
+// bucket limit, frame end queue, held update and length fix checks probe
+// registers and wires that the netlist does not keep, so their probes are
+// tied to values under which those checks never fire. Every other check runs
+// as in RTL.
 bind dfc_cntmtr dfc_cntmtr_checker #(
-    .BANKS(BANKS)
+    .BANKS    (BANKS),
+    .END_DEPTH((L + 1) / 3),
+    .FILL_W   ($clog2((L + 1) / 3 + 1) + 1)
 ) u_cntmtr_checker (
     .clk           (clk),
     .rst           (rst),
@@ -26,5 +29,16 @@ bind dfc_cntmtr dfc_cntmtr_checker #(
     .tc_new        (56'd0),
     .tp_new        (56'd0),
     .tc_full       (56'd0),
-    .tp_full       (56'd0)
+    .tp_full       (56'd0),
+    .end_valid     (end_valid),
+    .end_push      (2'b00),
+    .end_pop       (2'b00),
+    .end_fill0     ('0),
+    .end_fill1     ('0),
+    .held          (2'b00),
+    .held_create   (2'b00),
+    .held_release  (2'b00),
+    .fix_valid     (1'b0),
+    .fix_meter_v   (1'b0),
+    .fix_color     (2'b00)
 );
