@@ -50,6 +50,9 @@ shares its code, and the output is split into small files compiled one per job
 fast path is compiled with ``-O1`` and the slow path with ``-O0``. One harness
 build serves every top-level test. The unit testbenches are built one at a time
 while the top-level tests run, so the build and the runs stay within 4 GB.
+Their builds unroll loops of at most four iterations (``--unroll-count``),
+because Verilator's default unrolling of the update testbench takes more than
+5.5 GB. The limit changes no behaviour.
 
 =======================  ===================================================
 Variable                 Meaning
@@ -77,13 +80,19 @@ Step                                  Time
 Harness, first build                  16 min 39 s with four jobs (commit c58cd1c)
 Harness, after RTL changes            13 min 36 s with three jobs, 1.7 GB at the
                                       peak of the whole run (commit 8663675)
-Harness, one grouped build before     about 60 min
+Harness, earlier grouped build        about 60 min
 Core testbench                        9 to 13 min
 Other unit testbenches                2 to 6 min each
 The 56 top-level tests, three at      about 9 min, ``exact_fill`` alone 5 min
 a time
+Whole target                          about 48 min (commit 8663675)
+Harness, after checker changes        11 min 37 s with three jobs (commit
+                                      cefa505)
+The 60 top-level tests and the unit   13 min, with only the core and update
+testbenches                           testbenches built again (commit cefa505)
 ====================================  ==========================================
 
 Verilator leaves an output file untouched when its text is the same, so a
-rebuild recompiles only the files whose text changed. A change that renumbers
-the split files, such as a new module, recompiles nearly all of them.
+rebuild recompiles only the files whose text changed. Coverage points are
+numbered across the whole design, though, so a change that adds or removes a
+point anywhere, in the RTL or in a checker, recompiles nearly every file.

@@ -341,14 +341,10 @@ with its reason, are in ``doc/coverage_gaps.rst``, which the target generates.
   measured in any unit.
 * A point counts as covered when any instance of its file reached it, so a
   line reached only in the transmit core also counts for every receive stage.
-* Three runs of lines and branches, in ``dfc_parse_tunnel_ext``, ``dfc_regs``
-  and ``dfc_update_decode``, are reached by no test. Each of these units is
-  still above 90%, and each run is listed with its reason.
-* Seed 3 of the ``update`` unit test fails under Verilator in
-  ``make coverage``, so its coverage is missing from the table. Only 19
-  inserts went through the mover where the test asks for 20, because Verilator
-  draws a different random sequence from the simulator's. The test passes in
-  ``make test``.
+* In the recorded run the transmit build of the ``update`` unit test
+  (``update+TB_TRANSMIT``) failed, because the shared disk was full while it
+  compiled, so its three seeds are missing from the table. The receive build
+  of the same testbench ran all three seeds.
 * The unit testbenches are built with loop unrolling limited to four
   iterations, because Verilator's default unrolling of the update testbench
   took more than 5.5 GB. The limit changes no behaviour.
