@@ -198,14 +198,11 @@ Weaknesses
   in every stage, because a failed mover search reads every bucket of that
   closed region and slows the run. Its mover paths are short, and the full
   tables are filled only with ``+fill=full``, which is not in the suite.
-* The driver model reuses the rows of a deleted wildcard rule only behind the
-  live rules of the new rule's group, because a row ahead of them would win
-  over an older rule. Rows ahead of every live rule of a group stay unused
-  until a rule of another group takes them.
-* ``random_policy`` reused no freed wildcard row in seeds 1 and 2, because its
-  short command phase seldom has a delete, a commit and then a burst into the
-  same stage. ``update_stress`` reused 2 to 9 rows per instance in each of its
-  suite seeds.
+* The driver model reuses the rows of a deleted wildcard rule only for a rule
+  whose priority places it there among the live rules of its group, and it
+  never moves a live rule to make room. The random tests place a new rule
+  ahead of every rule of its group or behind them all, so freed rows between
+  two live rules of a group are taken only by rules of other groups.
 * A run of ``update_stress`` sees about half to two thirds of the 484 ordered
   pairs of its 22 operations (227 to 303 in the suite seeds), so every order
   is reached only over several seeds (``make regress``). Pairs with a commit

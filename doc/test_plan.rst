@@ -172,8 +172,9 @@ Actions carry random fates, queues, RSS contexts, marks, edits, jumps over every
 later stage, counters and meters.
 
 Under traffic the test then sends a random command stream: bursts, single
-inserts and deletes of rules (new rules take the rows of deleted ones once a
-commit has freed them, behind the live rules of their group), segment
+inserts and deletes of rules (some deletes are followed by a commit and a
+new rule of the same group and priority, which takes the freed rows, and new
+rules go ahead of their group's rules where deletes freed rows there), segment
 replacements, flow inserts, deletes and
 retries of refused keys, default changes, commits with times in the past, a few
 microseconds ahead and at the time of a cycle in which a frame is started on

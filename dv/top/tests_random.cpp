@@ -373,7 +373,7 @@ std::vector<Pred> RandomPolicy::derive_preds(Side& side, const Sample& s,
 // Add one rule derived from a sample that reaches the group, after the group's rules or ahead
 // of them, and return its rows
 int RandomPolicy::add_rule(Side& side, int stage, int group, int capacity, bool single_row,
-                           bool front) {
+                           bool front, const int* priority) {
   Driver& d = *side.in->driver;
   GroupInfo& gi = side.group(stage, group);
   const Sample& s = reaching_sample(side, stage, group);
@@ -388,19 +388,21 @@ int RandomPolicy::add_rule(Side& side, int stage, int group, int capacity, bool 
   Target t;
   t.spec = s.spec;
   t.preds = preds;
-  t.rule_id = d.add_rule(stage, group, front ? --gi.first_priority : gi.next_priority++, preds,
-                         action);
+  t.priority = priority ? *priority : front ? --gi.first_priority : gi.next_priority++;
+  t.rule_id = d.add_rule(stage, group, t.priority, preds, action);
+  t.stage = stage;
+  t.group = group;
   side.targets.push_back(t);
   return static_cast<int>(rows);
 }
 
 // Rules into one stage, half of them ahead of their group's rules where deletes freed rows
 // there, as one burst or a few
-void RandomPolicy::add_rules(Side& side, int stage, int count) {
+void RandomPolicy::add_rules(Side& side, int stage, int count, int only_group) {
   Driver& d = *side.in->driver;
   std::vector<int> groups;
   for (int g : side.groups[stage])
-    if (g != kManagedGroup) groups.push_back(g);
+    if (g != kManagedGroup && (only_group < 0 || g == only_group)) groups.push_back(g);
   for (int i = 0; i < count; ++i) {
     const int group = groups[static_cast<size_t>(pick(static_cast<int>(groups.size())))];
     const GroupInfo& gi = side.group(stage, group);
@@ -601,7 +603,7 @@ void RandomPolicy::commit(Side& side, int kind) {
     // Start a frame on both ports in the cycle whose time is T, or share a start already due
     MacModel* mac = side.in->mac;
     uint64_t at = std::max(mac[0].start_at, mac[1].start_at);
-    if (at <= bench_.cycle + 300) at = bench_.cycle + 600 + static_cast<uint64_t>(pick(1200));
+    if (at <= bench_.cycle + 300) at = bench_.cycle + 800 + static_cast<uint64_t>(pick(600));
     mac[0].start_at = mac[1].start_at = at;
     t = static_cast<uint64_t>(static_cast<int64_t>(bench_.time_base + at * 3125 / 1000) +
                               bench_.time_adjust);
@@ -630,6 +632,19 @@ void RandomPolicy::churn_step(Side& side) {
       d.delete_rule(t.rule_id);
       t.live = false;
       ++side.rule_deletes;
+
+      // Replace it now and then by a rule of its priority, which takes the rows the commit
+      // frees
+      if (chance(40)) {
+        const int stage = t.stage;
+        const int group = t.group;
+        const int priority = t.priority;
+        commit(side, 1);
+        const int capacity = d.free_rules(stage, group, priority);
+        if (capacity > 0) add_rule(side, stage, group, capacity, capacity < 4, false, &priority);
+        d.flush();
+        in.flush_driver();
+      }
     }
   } else if (op < 38) {
     // Exact inserts: region flows, flows of other groups, or a retry of a refused key

@@ -73,6 +73,9 @@ struct Target {
   PacketSpec spec;
   std::vector<Pred> preds;
   int rule_id = -1;
+  int stage = -1;
+  int group = -1;
+  int priority = 0;
   bool live = true;
 };
 
@@ -177,8 +180,9 @@ class RandomPolicy {
   const Sample& reaching_sample(Side& side, int stage, int group);
   std::vector<Pred> derive_preds(Side& side, const Sample& s, const std::vector<Field>& fields,
                                  bool single_row);
-  int add_rule(Side& side, int stage, int group, int capacity, bool single_row, bool front = false);
-  void add_rules(Side& side, int stage, int count);
+  int add_rule(Side& side, int stage, int group, int capacity, bool single_row, bool front = false,
+               const int* priority = nullptr);
+  void add_rules(Side& side, int stage, int count, int only_group = -1);
   void fill_stage(Side& side, int stage, double fraction);
   void write_managed(Side& side, Managed& m, bool replace);
   void add_flow(Side& side, int stage, int group);
