@@ -204,7 +204,7 @@ Weaknesses
   ahead of every rule of its group or behind them all, so freed rows between
   two live rules of a group are taken only by rules of other groups.
 * A run of ``update_stress`` sees about half to two thirds of the 484 ordered
-  pairs of its 22 operations (227 to 303 in the suite seeds), so every order
+  pairs of its 22 operations (239 to 291 in the suite seeds), so every order
   is reached only over several seeds (``make regress``). Pairs with a commit
   are the rarest, because a commit goes into one deck in three.
 * The random tests charge few meter differences at ``tlast`` (0 to 4 per
