@@ -103,13 +103,14 @@ Missed or partly measured targets
   1,391 ps) across its die of 1,030 um square at a placement density of
   0.60, and 280 ps at 0.30.
 * The stages cannot be routed as floorplanned. In two diagnostic runs of
-  ``stage_tx`` without timing repair, global routing left 6.9 and 6.5 million
-  tracks of overflow on about 1.1 million gcell edges, at placement
-  densities of 0.60 and 0.30. The segment's abstract blocks M1 to M6 over the
+  ``stage_tx`` without timing repair, global routing had 6.9 and 6.5 million
+  tracks of overflow, with about 1.1 million gcell edges short of tracks,
+  before its extra iterations, which were stopped, at placement densities of 0.60 and 0.30. The segment's abstract blocks M1 to M6 over the
   whole macro, so horizontal wires must pass the 24 um gaps between the
   segments, and each row write group drives 1,536 bits of row data into six
-  segments. The segment pins need to face the logic, or the gaps need to be
-  far wider, or the stage needs M8 for signals.
+  segments. With signals allowed on M8 the overflow fell to 1.2 million
+  tracks, with 0.21 million gcell edges short, so M8 alone is not enough. The
+  segment pins need to face the logic, or the gaps need to be far wider.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
