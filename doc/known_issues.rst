@@ -12,12 +12,11 @@ Features not built yet
   ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
   of memory after 10 minutes 46 seconds in mapping), so ``make synth-block``
   synthesizes it block by block and stitches the netlists.
-* ``dfc_top`` has not been timed whole. With the extracted models of the 82
-  wildcard segments the netlist reader still grew past 8 GB, and the run was
-  stopped. Its worst slack is known only through its two cores, which share
-  no net but the inputs (``syn/README.rst``, Block results).
-* Of the receive stages only ``dfc_stage_rx0`` was timed alone. The others
-  are timed only within ``dfc_core_rx``.
+* ``dfc_top`` is timed only by the router's timer, with the extracted models
+  of its five stages and without wires, because neither synthesis nor that
+  timer fits its netlist with the segment models in 8 GB. Its 255 ps
+  (``make synth-block``) are therefore not comparable with the 63 ps that
+  synthesis gives each core.
 * ``make pnr`` has levels for the wildcard segment, the receive and transmit
   stages and the transmit core. The receive core and ``dfc_top`` have no
   layout level, so the block as a whole has not been laid out (see
@@ -37,41 +36,33 @@ Missed or partly measured targets
   fill runs for about 217,000 cycles (27 minutes in the simulator at a load
   average near 45). The receive fill (``+inst=rx``, about 440,000 cycles) is
   measured by ``make top-figures`` and is not in the suite.
-* ``dfc_core_rx`` missed 3,125 ps by 6,330 ps in the stitched netlist, with
-  18,395 missed endpoints between units. Every one started at the update bus
-  of ``dfc_update``, which drove about 100 pins in all four stages through
-  single small cells, because each unit was synthesized against a 4 fF output
-  load. The bus now passes a register hop (``dfc_update_hop``) at the inputs
-  of each stage and beside compress and the post section, but synthesis has
-  not been run since, so the slack with the hops is not known.
-* ``dfc_stage_rx0`` timed alone missed by 303 ps, because ``upd_mask`` reached
-  463 tile pins in its 18 wildcard segments without a buffer. The wcam now
-  keeps a registered copy of the row write and rule mask beside each group of
-  six segments. The stage has not been timed again.
-* ``dfc_core_tx`` missed by 248 ps in the stitched netlist, in
-  ``dfc_update_mover`` from ``head_reg`` to ``node_valid_reg``. The mover was
-  changed at ``62b683c`` and ``dfc_update_tx`` alone now meets with 1,071 ps.
-  With that netlist the stitched transmit core still missed by 21 ps at 1,640
-  tile flops, all behind the update bus fan-out (``upd_mask``, 258 pins),
-  before the register hops were added.
-* Stitched netlists are timed as they stand, with nets of high fan-out
-  between gates unbuffered, so their slack is lower than after layout repair.
-  Synthesis buffers only nets that reach 8 or more register or macro pins.
-* Equivalence has been proved for 35 of the 39 blocks of ``make equiv``.
-  ``dfc_keybuild_s0`` had no answer within its 1,800 s (exit 2, 25,585
-  compare points open), which counts as a failure. ``dfc_keybuild_s1`` to
-  ``s3`` had no answer yet when the results were written, because the proofs
-  ran two at a time on a loaded machine (``syn/README.rst``, Equivalence and
-  gate-level simulation).
-* The block results of ``syn/README.rst`` were measured on the units of
-  ``3a53f7c``, before the true-length changes of ``dfc_ingress`` and
-  ``dfc_cntmtr`` and the mover change of ``dfc_update`` were landed. The
-  gate-level runs of ``make gate-sim`` used the same netlists and tests. The
-  targets were run in parts, and ``make synth-block`` has not been run from a
-  clean tree in one go (about 60 minutes of synthesis on a loaded machine).
-* On the netlist of ``dfc_cntmtr`` the bank response and bucket limit checks
-  of its checker are tied off, because they probe RTL registers that the
-  netlist does not keep.
+* The buffering step of ``make synth-block`` was not run for the four
+  receive stages, because the router grew past 7.5 GB on ``dfc_stage_rx0``
+  and was stopped (the transmit stage peaked at 5.4 GB). Their slack is that
+  of the stitched netlist, with nets of high fan-out between gates
+  unbuffered, which is lower than after layout repair.
+* The receive core was not buffered before the update bus was registered,
+  so the part of its earlier 6,330 ps miss that buffering alone would have
+  removed is not known. The transmit core of that time came to -25.5 ps after
+  buffering, all in the old mover (``syn/README.rst``, Buffering before the
+  RTL change).
+* The least margin of the block is 63 ps in both cores, from the time bus
+  port (1,040 ps input delay) through the epoch compare of ``dfc_ingress`` to
+  ``active_reg``. A layout that adds more than that on the time bus route
+  misses there.
+* Equivalence of ``dfc_keybuild`` is not proved, which counts as a failure.
+  On ``dfc_keybuild_s0`` every method ended without an answer (exit 2): mode
+  ``replace`` and mode ``settled`` left 25,585 compare points open, and
+  registers paired by name found registers without a partner, also on a
+  netlist with every register kept (``syn/README.rst``, Equivalence and
+  gate-level simulation). @KB_KI@ Every other block of ``make equiv`` is
+  proved.
+* The block results of ``syn/README.rst`` were measured on the RTL of
+  ``0a3a3bb`` with the steps of ``make synth-block`` run in parts, and ``make
+  synth-block`` has not been run from a clean tree in one go.
+* On the netlist of ``dfc_cntmtr`` the bank response, bucket limit, frame end
+  queue, held update and length fix checks of its checker are tied off,
+  because they probe RTL registers and wires that the netlist does not keep.
 * Hold is not timed on the stitched netlists, and the power figures of
   ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
 * The receive stage (``stage_rx`` of ``make pnr``) has not been laid out
