@@ -37,7 +37,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 1] {
   set end [get_full_name [get_property $path endpoint]]
   set start [get_full_name [get_property $path startpoint]]
   puts $handle "Endpoint $end, slack [format %.4f [get_property $path slack]]"
-  puts $handle "Startpoint $start"
+  puts $handle "Startpoint $start, rising edge of clk"
 }
 close $handle
 report_checks -group_path_count 1 -fields {fanout capacitance slew} >> $out_dir/worst_path.rpt
