@@ -929,8 +929,11 @@ def summary(args, blocks, tree, top):
             continue
         power = level_power(name)
         used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
-        note = "".join(f" (with {instances_below(args, tree, name, m, used)} x {m} from its own estimate)"
-                       for m in used)
+        if own_cells(args, name)["cells"] == 0 and tree[name]:
+            note = " (the sum of its blocks)"
+        else:
+            note = "".join(f" (with {instances_below(args, tree, name, m, used)} x {m} from its own estimate)"
+                           for m in used)
         lines.append(f"{name:18s} {'missing' if power is None else f'{power:.3f}'}{note}")
     text = "\n".join(lines) + "\n"
     with open(os.path.join(args.out, f"summary_{top}.txt"), "w") as handle:
