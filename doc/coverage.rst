@@ -88,8 +88,10 @@ a time
 Whole target                          about 48 min (commit 8663675)
 Harness, after checker changes        11 min 37 s with three jobs (commit
                                       cefa505)
-The 60 top-level tests and the unit   13 min, with only the core and update
-testbenches                           testbenches built again (commit cefa505)
+Harness, after more checker changes   9 min 21 s with three jobs (commit
+                                      da4eeff, load average about 15)
+The 60 top-level tests and the unit   9 min, with only the core and update
+testbenches                           testbenches built again (commit da4eeff)
 ====================================  ==========================================
 
 Verilator leaves an output file untouched when its text is the same, so a

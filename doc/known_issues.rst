@@ -332,10 +332,6 @@ with its reason, are in ``doc/coverage_gaps.rst``, which the target generates.
   measured in any unit.
 * A point counts as covered when any instance of its file reached it, so a
   line reached only in the transmit core also counts for every receive stage.
-* In the recorded run the transmit build of the ``update`` unit test
-  (``update+TB_TRANSMIT``) failed, because the shared disk was full while it
-  compiled, so its three seeds are missing from the table. The receive build
-  of the same testbench ran all three seeds.
 * The unit testbenches are built with loop unrolling limited to four
   iterations, because Verilator's default unrolling of the update testbench
   took more than 5.5 GB. The limit changes no behaviour.
