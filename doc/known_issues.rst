@@ -50,15 +50,11 @@ Missed or partly measured targets
   port (1,040 ps input delay) through the epoch compare of ``dfc_ingress`` to
   ``active_reg``. A layout that adds more than that on the time bus route
   misses there.
-* Equivalence of ``dfc_keybuild_s0`` is not proved, which counts as a
-  failure. Every method ended without an answer (exit 2): mode ``replace``
-  and mode ``settled`` left 25,585 compare points open, and registers paired
-  by name found registers without a partner, also on a netlist with every
-  register kept (``syn/README.rst``, Equivalence and gate-level simulation).
-  These runs shared a loaded machine. ``dfc_keybuild_s1`` to ``s3`` were
-  proved in mode ``replace`` in 1,419 to 1,754 s of their 1,800 s once the
-  load had fallen, so ``s0`` is likely to pass the same way with the machine
-  to itself. Every other block of ``make equiv`` is proved.
+* The equivalence proofs of ``dfc_keybuild`` end within their budget only
+  on a lightly loaded machine. On the loaded machine every attempt on
+  ``dfc_keybuild_s0`` ended without an answer, and it was proved in 259 s
+  once the load had fallen. Stages 1 to 3 took 1,419 to 1,754 s of their
+  1,800 s, so ``make equiv`` can fail on a busy machine with exit 2.
 * The block results of ``syn/README.rst`` were measured on the RTL of
   ``0a3a3bb`` with the steps of ``make synth-block`` run in parts, and ``make
   synth-block`` has not been run from a clean tree in one go.
