@@ -139,16 +139,16 @@ dfc_stage and its units
 merged. A header looks up in this stage when it is valid, ``ls`` is active and
 ``ls`` names this stage. Otherwise the stage passes it through unchanged.
 
-====================  =====================================  ============================
-Unit                  In (stage cycle)                       Out (stage cycle)
-====================  =====================================  ============================
-dfc_keybuild          lookup, upd, epoch, group, hv, cls (0) ex_key, ex_en, wc_key (2)
-dfc_exact             lookup and ex_en, upd, epoch, key (2)  ex_hit, ex_action (7)
-dfc_wcam              lookup, upd, epoch, wc_key (2)         wc_hit, wc_index (5)
+====================  ======================================  ============================
+Unit                  In (stage cycle)                        Out (stage cycle)
+====================  ======================================  ============================
+dfc_keybuild          lookup, upd, epoch, group, hv, cls (0)  ex_key, ex_en, wc_key (2)
+dfc_exact             lookup and ex_en, upd, epoch, key (2)   ex_hit, ex_action (7)
+dfc_wcam              lookup, upd, epoch, wc_key (2)          wc_hit, wc_index (5)
                       upd_early (1)
-dfc_resolve           lookup, upd, epoch, group, wc, ls (5)  ls merged (9)
+dfc_resolve           lookup, upd, epoch, group, wc, ls (5)   ls merged (9)
                       ex_hit, ex_action (7)
-====================  =====================================  ============================
+====================  ======================================  ============================
 
 ``wc_index`` is the physical rule index (physical segment times 64 plus the
 rule within it). ``dfc_wcam`` searches logical segment positions 0 to
@@ -280,23 +280,23 @@ transfer happens when ``upd_valid`` and ``upd_ready`` are both high. The
 engine never makes ``upd_valid`` depend on ``upd_ready``, and holds the
 request until the transfer.
 
-===================  ===  =========================================================
-Signal               Dir  Use
-===================  ===  =========================================================
-upd_valid            m    request present
-upd_target[2:0]      m    ``DFC_TGT_*``
-upd_stage[1:0]       m    stage for per-stage units
-upd_op[3:0]          m    ``DFC_UOP_*`` of the target
-upd_addr[15:0]       m    place, by op
-upd_vis_we[1:0]      m    per epoch: write that epoch's visibility bit, or choose
-                          the copy written for two-copy tables
-upd_vis_val[1:0]     m    per epoch: the visibility value written
-upd_mask[63:0]       m    per-rule or per-bank enables, by op
-upd_data[1535:0]     m    contents, by op
-upd_ready            s    the addressed unit accepted in the cycle before (registered)
-upd_rsp_valid        s    one-cycle pulse with the read data of a read op
-upd_rsp_data[2047:0] s    read data
-===================  ===  =========================================================
+====================  ===  =========================================================
+Signal                Dir  Use
+====================  ===  =========================================================
+upd_valid             m    request present
+upd_target[2:0]       m    ``DFC_TGT_*``
+upd_stage[1:0]        m    stage for per-stage units
+upd_op[3:0]           m    ``DFC_UOP_*`` of the target
+upd_addr[15:0]        m    place, by op
+upd_vis_we[1:0]       m    per epoch: write that epoch's visibility bit, or choose
+                           the copy written for two-copy tables
+upd_vis_val[1:0]      m    per epoch: the visibility value written
+upd_mask[63:0]        m    per-rule or per-bank enables, by op
+upd_data[1535:0]      m    contents, by op
+upd_ready             s    the addressed unit accepted in the cycle before (registered)
+upd_rsp_valid         s    one-cycle pulse with the read data of a read op
+upd_rsp_data[2047:0]  s    read data
+====================  ===  =========================================================
 
 Each unit drives its ready high only when the request targets it (and its
 stage) and the ``upd`` marker is at its input. The wildcard memory is the

@@ -107,11 +107,11 @@ stash_stages      Keys that share both buckets in every stage, inserted with the
 jumps             A rule set that reaches every stage through jumps and defaults.
 seg_replace       A rule replaced at its own priority by writing a spare segment
                   and swapping it in with one commit, under traffic.
-burst_behind_     A delete, a commit and a burst into the same rules queued back
+burst_behind\_    A delete, a commit and a burst into the same rules queued back
 commit            to back, and the same burst sent after the commit.
 power_on          Power-on reset from random state, and frames in the first
                   cycle after reset on every tap.
-commit_both_      Commit times with headers stamped T - 1 and T on different
+commit_both\_     Commit times with headers stamped T - 1 and T on different
 ports_below       ports, accepted in either order.
 counters_meters   Every packet on one counter and one meter at line rate, A, B,
                   A patterns, reads with and without clear, the slow committed
