@@ -107,6 +107,12 @@ Missed or partly measured targets
 Weaknesses
 ----------
 
+* ``make gate-sim`` and ``make equiv`` write the block tree of the build
+  folder (``tree.json``) again from their own, smaller synthesis walk. A later
+  ``make synth-block`` step that reuses the stitched netlists without
+  synthesizing then sees only that part of the block, so run the synthesis
+  step again after either target.
+
 * ``dfc_hdr_queue`` does not guard a pop on an empty queue. The ingress only
   pops a queue that is not empty, which the formal proof assumes and the
   ingress checker asserts.
