@@ -118,6 +118,28 @@ bool field_value(const Hv& hv, Field f, U128* out) {
   }
 }
 
+Action queue_action(int queue) {
+  Action a;
+  a.fate = DEF_FATE_QUEUE;
+  a.queue = queue;
+  return a;
+}
+
+Action mark_action(uint32_t mark) {
+  Action a;
+  a.mark_v = true;
+  a.mark = mark;
+  return a;
+}
+
+Action jump_action(int stage, int group) {
+  Action a;
+  a.jump_v = true;
+  a.jump_stage = stage;
+  a.jump_group = group;
+  return a;
+}
+
 Pred pred_prefix(Field f, U128 value, int length) {
   Pred p;
   p.field = f;

@@ -65,6 +65,10 @@ struct Action {
   static Action from_bits(const Bits& b, int lo);
 };
 
+Action queue_action(int queue);
+Action mark_action(uint32_t mark);
+Action jump_action(int stage, int group);
+
 enum PredKind { P_PREFIX, P_VALMASK, P_RANGE };
 
 struct Pred {

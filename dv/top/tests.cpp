@@ -14,28 +14,6 @@ namespace {
 
 const double kClockMhz = 320.0;
 
-Action queue_action(int queue) {
-  Action a;
-  a.fate = DFC_FATE_QUEUE;
-  a.queue = queue;
-  return a;
-}
-
-Action mark_action(uint32_t mark) {
-  Action a;
-  a.mark_v = true;
-  a.mark = mark;
-  return a;
-}
-
-Action jump_action(int stage, int group) {
-  Action a;
-  a.jump_v = true;
-  a.jump_stage = stage;
-  a.jump_group = group;
-  return a;
-}
-
 U128 v4(int a, int b, int c, int d) {
   return u128(static_cast<uint64_t>(a) << 24 | b << 16 | c << 8 | d);
 }

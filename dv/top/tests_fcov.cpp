@@ -25,28 +25,6 @@ const int kMissMark = 0xDEF;
 const int kWays = MoverTable::kWays;
 const int kStash = MoverTable::kStash;
 
-Action queue_action(int queue) {
-  Action a;
-  a.fate = DFC_FATE_QUEUE;
-  a.queue = queue;
-  return a;
-}
-
-Action mark_action(uint32_t mark) {
-  Action a;
-  a.mark_v = true;
-  a.mark = mark;
-  return a;
-}
-
-Action jump_action(int stage, int group) {
-  Action a;
-  a.jump_v = true;
-  a.jump_stage = stage;
-  a.jump_group = group;
-  return a;
-}
-
 // Outer IPv4 five-tuple
 std::vector<ExField> five_tuple() {
   return {{DEF_HV_OUTER + DEF_L_L3INFO, 1, 0x03},  {DEF_HV_OUTER + DEF_L_SRC + 12, 4, 0xFF},

@@ -21,13 +21,6 @@ const int kStage = 0;
 const int kMissMark = 0xDEF;
 const int kBatch = 64;
 
-Action queue_action(int queue) {
-  Action a;
-  a.fate = DFC_FATE_QUEUE;
-  a.queue = queue;
-  return a;
-}
-
 Action flow_action(int index) { return queue_action(1 + index % 4000); }
 
 // Outer IPv4 five-tuple, as the exact template reads it
