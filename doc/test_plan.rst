@@ -396,13 +396,13 @@ dfc_hdr_queue          The count equals the headers accepted       ``queue_held`
                        less those issued (``hq_held``)
 dfc_hdr_queue          A header leaves within 12 cycles            ``queue_wait_bound``
 (``slot_pace``)        (``hq_wait_bound``)
-dfc_update_cpl_fifo    A followed completion leaves in order,      ``a_cpl_fifo_order``
+dfc_fifo    A followed completion leaves in order,      ``a_cpl_fifo_order``
                        with its contents (``cf_order``)
-dfc_update_cpl_fifo    ``full`` and ``empty`` match the entries    ``a_cpl_fifo_flags``
+dfc_fifo    ``full`` and ``empty`` match the entries    ``a_cpl_fifo_flags``
                        held (``cf_flags``)
-dfc_update_cpl_fifo    No more entries are held than the depth     ``a_cpl_fifo_depth``
+dfc_fifo    No more entries are held than the depth     ``a_cpl_fifo_depth``
                        (``cf_no_overflow``)
-dfc_update_cpl_fifo    The count equals the pushes less the pops   ``a_cpl_fifo_count``
+dfc_fifo    The count equals the pushes less the pops   ``a_cpl_fifo_count``
                        (``cf_held``)
 dfc_ingress            The slot position is 0 in the first cycle   ``slot_position``
                        after reset and counts to 31

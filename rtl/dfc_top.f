@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_tap_capture.v
 rtl/core/dfc_hdr_queue.v
 rtl/core/dfc_ingress.v
@@ -33,7 +34,7 @@ rtl/core/dfc_update_wc_writer.v
 rtl/core/dfc_update_mover.v
 rtl/core/dfc_update_exact.v
 rtl/core/dfc_update_seq.v
-rtl/core/dfc_update_cpl_fifo.v
+rtl/core/dfc_fifo.v
 rtl/core/dfc_update.v
 rtl/core/dfc_pipe.v
 rtl/core/dfc_toeplitz.v

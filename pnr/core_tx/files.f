@@ -26,7 +26,7 @@ rtl/core/dfc_update_wc_writer.v
 rtl/core/dfc_update_mover.v
 rtl/core/dfc_update_exact.v
 rtl/core/dfc_update_seq.v
-rtl/core/dfc_update_cpl_fifo.v
+rtl/core/dfc_fifo.v
 rtl/core/dfc_update.v
 rtl/core/dfc_pipe.v
 rtl/core/dfc_toeplitz.v

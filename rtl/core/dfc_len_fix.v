@@ -118,7 +118,7 @@ module dfc_len_fix #(
       assign push = end_valid_reg[port] && !end_to_held;
 
       // End queue
-      dfc_update_cpl_fifo #(
+      dfc_fifo #(
           .DEPTH(QUEUE_DEPTH),
           .WIDTH(LEN_W)
       ) u_queue (

@@ -445,7 +445,7 @@ module dfc_update #(
   assign upd_data = upd_data_reg;
 
   // Completions
-  dfc_update_cpl_fifo #(
+  dfc_fifo #(
       .DEPTH(CPL_DEPTH),
       .WIDTH(CPL_ENTRY_W)
   ) u_cpl_fifo (

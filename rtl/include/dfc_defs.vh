@@ -34,13 +34,21 @@
 `define DFC_CMP_LAT        3
 `define DFC_KB_LAT         2
 `define DFC_EX_LAT         5
-`define DFC_WC_LAT         3
+`define DFC_WC_LAT         4
 `define DFC_RSV_LAT        4
-`define DFC_STAGE_LAT      9
+`define DFC_STAGE_LAT      10
 `define DFC_POST_LAT       7
 `define DFC_RESULT_LAT     1
-// L = 24 + 9 * stages
+// L = 24 + 10 * stages
 `define DFC_L(STAGES)      (`DFC_ING_LAT + `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * (STAGES) + `DFC_POST_LAT + `DFC_RESULT_LAT)
+
+// Reset copies: every unit behind the port-facing ones registers the port
+// reset once, and large state takes a second copy from the unit's own
+`define DFC_RST_UNIT_DEPTH  1
+`define DFC_RST_GROUP_DEPTH 2
+// Port-facing units ignore what units behind them send for this many
+// cycles after the port reset falls, while the copies still clear them
+`define DFC_RST_TAIL        2
 
 // Header metadata carried beside every header
 `define DFC_META_PORT       0
@@ -327,6 +335,7 @@
 `define DFC_OP_COMMIT       8'h50
 `define DFC_OP_CNT_READ     8'h60
 `define DFC_OP_MTR_CONFIG   8'h61
+`define DFC_OP_MTR_READ     8'h62
 `define DFC_OP_RSS_KEY      8'h70
 `define DFC_OP_RSS_TABLE    8'h71
 
@@ -389,6 +398,7 @@
 // Update ops: cntmtr
 `define DFC_UOP_CNT_READ    4'd0
 `define DFC_UOP_MTR_WRITE   4'd1
+`define DFC_UOP_MTR_READ    4'd2
 // Update ops: rss
 `define DFC_UOP_RSS_KEY     4'd0
 `define DFC_UOP_RSS_TABLE   4'd1
@@ -439,6 +449,33 @@
 `define DFC_UPD_MTR_AWARE   128
 `define DFC_UPD_MTR_DROP    129
 `define DFC_UPD_MTR_ENABLE  130
+
+// Meter read reply on the update response
+`define DFC_MTR_RSP_CIR     0
+`define DFC_MTR_RSP_PIR     32
+`define DFC_MTR_RSP_CBS     64
+`define DFC_MTR_RSP_PBS     96
+`define DFC_MTR_RSP_AWARE   128
+`define DFC_MTR_RSP_DROP    129
+`define DFC_MTR_RSP_ENABLE  130
+`define DFC_MTR_RSP_TC      136
+`define DFC_MTR_RSP_TP      192
+`define DFC_MTR_RSP_TIME    248
+`define DFC_MTR_RSP_W       312
+
+// MTR_READ argument and completion layout (bits of the beat)
+`define DFC_CMD_MTR_METER   64
+`define DFC_CMD_MTR_CONFIG  80
+`define DFC_CPL_MTR_ENABLE  32
+`define DFC_CPL_MTR_AWARE   33
+`define DFC_CPL_MTR_DROP    34
+`define DFC_CPL_MTR_CIR     64
+`define DFC_CPL_MTR_PIR     96
+`define DFC_CPL_MTR_CBS     128
+`define DFC_CPL_MTR_PBS     160
+`define DFC_CPL_MTR_TC      64
+`define DFC_CPL_MTR_TP      120
+`define DFC_CPL_MTR_TIME    176
 // Update fields: RSS
 `define DFC_UPD_RSS_CONTEXT 0
 `define DFC_UPD_RSS_CONTEXT_W 6

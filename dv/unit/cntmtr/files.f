@@ -6,7 +6,7 @@ rtl/core/dfc_prefix_add.v
 rtl/core/dfc_meter_refill.v
 rtl/core/dfc_meter_bucket.v
 rtl/core/dfc_meter.v
-rtl/core/dfc_update_cpl_fifo.v
+rtl/core/dfc_fifo.v
 rtl/core/dfc_len_fix.v
 rtl/core/dfc_cntmtr.v
 dv/models/fakeram7_256x256.v

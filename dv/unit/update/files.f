@@ -6,7 +6,7 @@ rtl/core/dfc_update_wc_writer.v
 rtl/core/dfc_update_mover.v
 rtl/core/dfc_update_exact.v
 rtl/core/dfc_update_seq.v
-rtl/core/dfc_update_cpl_fifo.v
+rtl/core/dfc_fifo.v
 rtl/core/dfc_update.v
 dv/checkers/dfc_update_checker.sv
 dv/checkers/dfc_update_mover_checker.sv

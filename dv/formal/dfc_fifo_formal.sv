@@ -1,6 +1,6 @@
 // Completion FIFO proof harness
 
-module dfc_update_cpl_fifo_formal #(
+module dfc_fifo_formal #(
     parameter int DEPTH = 4,
     parameter int WIDTH = 16
 ) (
@@ -39,7 +39,7 @@ module dfc_update_cpl_fifo_formal #(
     return PTR_W'((sum >= DEPTH) ? sum - DEPTH : sum);
   endfunction
 
-  dfc_update_cpl_fifo #(
+  dfc_fifo #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_fifo (

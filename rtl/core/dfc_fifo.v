@@ -1,6 +1,6 @@
-// Completion FIFO
+// Small FIFO
 
-module dfc_update_cpl_fifo #(
+module dfc_fifo #(
     parameter DEPTH = 4,
     parameter WIDTH = 64
 ) (

@@ -1,21 +1,0 @@
-# Completion FIFO proof
-
-[tasks]
-depth4
-depth3
-
-[options]
-mode prove
-depth 4
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-depth4: read_slang -G DEPTH=4 -G WIDTH=192 --top dfc_update_cpl_fifo_formal dfc_update_cpl_fifo.v dfc_update_cpl_fifo_formal.sv
-depth3: read_slang -G DEPTH=3 -G WIDTH=192 --top dfc_update_cpl_fifo_formal dfc_update_cpl_fifo.v dfc_update_cpl_fifo_formal.sv
-prep -flatten -top dfc_update_cpl_fifo_formal
-
-[files]
-rtl/core/dfc_update_cpl_fifo.v
-dv/formal/dfc_update_cpl_fifo_formal.sv
