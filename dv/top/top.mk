@@ -9,7 +9,7 @@ TOP_HARNESS := $(TOP_BUILD)/obj/Vdfc_top
 TOP_RTL_F := $(wildcard rtl/dfc_top.f)
 TOP_RTL := $(if $(TOP_RTL_F),-f $(TOP_RTL_F),+incdir+rtl/include rtl/dfc_top.v $(wildcard rtl/core/*.v rtl/ram/*.v))
 TOP_MACRO_MODELS := $(wildcard dv/models/fake*.v)
-TOP_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+TOP_CHECKERS := dv/checkers/pkg/dfc_check_pkg.sv $(sort $(wildcard dv/checkers/*.sv))
 TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp driver.cpp crc.cpp \
 	range_cover.cpp mover.cpp)
 TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_length.cpp \

@@ -12,6 +12,7 @@ rtl/core/dfc_cntmtr.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_256x32.v
 dv/models/fakeregfile_128x64.v
+dv/checkers/pkg/dfc_check_pkg.sv
 dv/checkers/dfc_ram_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv
 dv/checkers/dfc_counter_bank_checker.sv

@@ -2,6 +2,7 @@
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_256x32.v
 dv/models/fakeregfile_128x64.v
+dv/checkers/pkg/dfc_check_pkg.sv
 dv/checkers/dfc_ram_checker.sv
 dv/checkers/dfc_compress_checker.sv
 dv/checkers/dfc_parser_checker.sv

@@ -10,4 +10,5 @@ rtl/core/dfc_parse_l4.v
 rtl/core/dfc_parse_tunnel.v
 rtl/core/dfc_parse_tunnel_ext.v
 rtl/core/dfc_parse_pick.v
+dv/checkers/pkg/dfc_check_pkg.sv
 dv/checkers/dfc_parser_checker.sv

@@ -8,6 +8,7 @@ rtl/core/dfc_update_exact.v
 rtl/core/dfc_update_seq.v
 rtl/core/dfc_fifo.v
 rtl/core/dfc_update.v
+dv/checkers/pkg/dfc_check_pkg.sv
 dv/checkers/dfc_update_checker.sv
 dv/checkers/dfc_update_mover_checker.sv
 dv/unit/update/tb_update.sv
