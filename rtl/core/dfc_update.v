@@ -286,7 +286,7 @@ module dfc_update #(
       .req_data    (exact_req_data),
       .req_done    (exact_done_fire),
       .rsp_valid   (upd_rsp_valid),
-      .rsp_data    (upd_rsp_data[0+:`DFC_EX_WAYS*`DFC_EXE_W+2*`DFC_EX_WAYS])
+      .rsp_data    (upd_rsp_data[0+:`DFC_EXR_READ_W])
   );
 
   dfc_update_seq #(

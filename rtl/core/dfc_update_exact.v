@@ -28,20 +28,15 @@ module dfc_update_exact #(
     output reg  [                       `DFC_UPD_DATA_W-1:0] req_data,
     input  wire                                              req_done,
     input  wire                                              rsp_valid,
-    input  wire [`DFC_EX_WAYS*`DFC_EXE_W+2*`DFC_EX_WAYS-1:0] rsp_data
+    input  wire [                       `DFC_EXR_READ_W-1:0] rsp_data
 );
 
   localparam STASH = `DFC_EX_STASH;
   localparam WAYS = `DFC_EX_WAYS;
   localparam BKT_W = `DFC_EX_ALT_W;
-  localparam SEARCH_W = `DFC_EXR_STASH_FREE + STASH;
+  localparam SEARCH_W = `DFC_EXR_SEARCH_W;
   localparam LAST_STAGE_INDEX = NUM_STAGES - 1;
   localparam [1:0] LAST_STAGE = LAST_STAGE_INDEX[1:0];
-
-  // Places in the completion info
-  localparam [1:0] PLACE_TABLE0 = 2'd0;
-  localparam [1:0] PLACE_TABLE1 = 2'd1;
-  localparam [1:0] PLACE_STASH = 2'd2;
 
   localparam [4:0] X_IDLE = 5'd0;
   localparam [4:0] X_SEARCH = 5'd1;
@@ -158,6 +153,12 @@ module dfc_update_exact #(
   assign free1_way = lowest4(free[WAYS+:WAYS]);
   assign live0_way = lowest4(way_live[0+:WAYS]);
   assign live1_way = lowest4(way_live[WAYS+:WAYS]);
+
+  // Place code of the completion info
+  wire [1:0] place_code;
+
+  assign place_code = place_stash_reg ? `DFC_EXI_STASH :
+      (place_table_reg ? `DFC_EXI_TABLE1 : `DFC_EXI_TABLE0);
 
   // Displacement search when both buckets are full
   wire                       mover_start;
@@ -289,10 +290,10 @@ module dfc_update_exact #(
             state_reg <= X_DONE;
             info_reg <= {
               16'd0,
-              {(12 - BKT_W) {1'b0}},
+              {(`DFC_EXI_INDEX_W - BKT_W) {1'b0}},
               place_bucket_reg,
               place_way_reg,
-              place_stash_reg ? PLACE_STASH : (place_table_reg ? PLACE_TABLE1 : PLACE_TABLE0)
+              place_code
             };
             if (insert_reg && place_stash_reg) begin
               stash_dirty_reg[stage_reg] <= 1'b1;
@@ -305,10 +306,10 @@ module dfc_update_exact #(
               state_reg <= X_DONE;
               info_reg <= {
                 16'd0,
-                {(12 - BKT_W) {1'b0}},
+                {(`DFC_EXI_INDEX_W - BKT_W) {1'b0}},
                 mover_place_bucket,
                 mover_place_way,
-                mover_place_table ? PLACE_TABLE1 : PLACE_TABLE0
+                mover_place_table ? `DFC_EXI_TABLE1 : `DFC_EXI_TABLE0
               };
             end else if (|stash_free) begin
               state_reg        <= X_WRITE;
@@ -412,7 +413,7 @@ module dfc_update_exact #(
       search_reg <= rsp_data[0+:SEARCH_W];
     end
     if (rsp_valid && (state_reg == M_READ_WAIT)) begin
-      entry_reg <= rsp_data[0+:`DFC_EXE_ALT];
+      entry_reg <= rsp_data[`DFC_EXR_ENTRY+:`DFC_EXE_ALT];
     end
   end
 

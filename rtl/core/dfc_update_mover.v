@@ -24,13 +24,13 @@ module dfc_update_mover (
     output reg  [                            `DFC_EXE_W-1:0] req_entry,
     input  wire                                              req_done,
     input  wire                                              rsp_valid,
-    input  wire [`DFC_EX_WAYS*`DFC_EXE_W+2*`DFC_EX_WAYS-1:0] rsp_data
+    input  wire [                       `DFC_EXR_READ_W-1:0] rsp_data
 );
 
   localparam WAYS = `DFC_EX_WAYS;
   localparam ENTRY_W = `DFC_EXE_W;
   localparam BKT_W = `DFC_EX_ALT_W;
-  localparam WORD_W = WAYS * ENTRY_W;
+  localparam WORD_W = `DFC_EXR_WORD_W;
   localparam NODES = `DFC_MOVER_NODES;
   localparam NODE_W = $clog2(NODES);
   localparam COUNT_W = NODE_W + 1;
@@ -92,8 +92,8 @@ module dfc_update_mover (
   endfunction
 
   // Fields of the bucket word being returned
-  wire [WORD_W-1:0] rsp_word = rsp_data[0+:WORD_W];
-  wire [2*WAYS-1:0] rsp_vis = rsp_data[WORD_W+:2*WAYS];
+  wire [WORD_W-1:0] rsp_word = rsp_data[`DFC_EXR_WORD+:WORD_W];
+  wire [2*WAYS-1:0] rsp_vis = rsp_data[`DFC_EXR_WORD_VIS+:2*WAYS];
   reg  [       3:0] rsp_free;
   always @* begin
     for (i = 0; i < WAYS; i = i + 1) begin

@@ -431,6 +431,24 @@
 `define DFC_UPD_EX_TABLE    15
 `define DFC_UPD_EX_STASH    0
 `define DFC_UPD_EX_STASH_W  4
+// Exact read replies: a bucket word then two visibility bits per way, or a
+// stash entry then its two bits
+`define DFC_EXR_WORD        0
+`define DFC_EXR_WORD_W      (`DFC_EX_WAYS * `DFC_EXE_W)
+`define DFC_EXR_WORD_VIS    (`DFC_EX_WAYS * `DFC_EXE_W)
+`define DFC_EXR_READ_W      (`DFC_EX_WAYS * `DFC_EXE_W + 2 * `DFC_EX_WAYS)
+`define DFC_EXR_ENTRY       0
+`define DFC_EXR_ENTRY_VIS   `DFC_EXE_W
+`define DFC_EXR_STASH_RD_W  (`DFC_EXE_W + 2)
+`define DFC_EXR_SEARCH_W    (`DFC_EXR_STASH_FREE + `DFC_EX_STASH)
+// Exact insert and delete completion info: place, way, bucket or stash index
+`define DFC_EXI_PLACE       0
+`define DFC_EXI_WAY         2
+`define DFC_EXI_INDEX       4
+`define DFC_EXI_INDEX_W     12
+`define DFC_EXI_TABLE0      2'd0
+`define DFC_EXI_TABLE1      2'd1
+`define DFC_EXI_STASH       2'd2
 // Update fields: counter read
 `define DFC_UPD_CNT_INDEX   0
 `define DFC_UPD_CNT_INDEX_W 12
