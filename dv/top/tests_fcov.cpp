@@ -14,6 +14,7 @@
 #include "crc.h"
 #include "dfc_defs.h"
 #include "dfc_regs.h"
+#include "flows.h"
 #include "mover.h"
 #include "tests_post.h"
 
@@ -25,57 +26,9 @@ const int kMissMark = 0xDEF;
 const int kWays = MoverTable::kWays;
 const int kStash = MoverTable::kStash;
 
-// Outer IPv4 five-tuple
-std::vector<ExField> five_tuple() {
-  return {{DEF_HV_OUTER + DEF_L_L3INFO, 1, 0x03},  {DEF_HV_OUTER + DEF_L_SRC + 12, 4, 0xFF},
-          {DEF_HV_OUTER + DEF_L_DST + 12, 4, 0xFF}, {DEF_HV_OUTER + DEF_L_PROTO, 1, 0xFF},
-          {DEF_HV_OUTER + DEF_L_SPORT, 2, 0xFF},    {DEF_HV_OUTER + DEF_L_DPORT, 2, 0xFF},
-          {DEF_HV_OUTER + DEF_L_L4TYPE, 1, 0xFF}};
-}
-
-// A TCP flow over IPv4 that differs from the others by its source address only
-struct Flow {
-  uint32_t src = 0;
-  uint32_t dst = 0x0A010203;
-  uint16_t sport = 80;
-  uint16_t dport = 8080;
-};
-
-std::vector<uint8_t> flow_bytes(const Flow& f) {
-  return {1u << DEF_L3I_IPV4,
-          static_cast<uint8_t>(f.src >> 24),
-          static_cast<uint8_t>(f.src >> 16),
-          static_cast<uint8_t>(f.src >> 8),
-          static_cast<uint8_t>(f.src),
-          static_cast<uint8_t>(f.dst >> 24),
-          static_cast<uint8_t>(f.dst >> 16),
-          static_cast<uint8_t>(f.dst >> 8),
-          static_cast<uint8_t>(f.dst),
-          6,
-          static_cast<uint8_t>(f.sport >> 8),
-          static_cast<uint8_t>(f.sport),
-          static_cast<uint8_t>(f.dport >> 8),
-          static_cast<uint8_t>(f.dport),
-          DEF_L4_TCP};
-}
-
-PacketSpec flow_packet(const Flow& f) {
-  PacketSpec s;
-  s.ip.version = 4;
-  for (int i = 0; i < 4; ++i) {
-    s.ip.src[12 + i] = static_cast<uint8_t>(f.src >> (24 - 8 * i));
-    s.ip.dst[12 + i] = static_cast<uint8_t>(f.dst >> (24 - 8 * i));
-  }
-  s.l4.type = DEF_L4_TCP;
-  s.l4.sport = f.sport;
-  s.l4.dport = f.dport;
-  s.l4.tcp_flags = 0x18;
-  return s;
-}
-
-uint32_t place_info(int table, int way, int bucket) {
-  return static_cast<uint32_t>(table | way << 2 | bucket << 4);
-}
+// Flows differ by their source address only, and their frames carry PSH and ACK
+using Flow = FlowKey;
+const uint8_t kTcpFlags = 0x18;
 
 // Instances a test drives: the one named by +inst=rx or +inst=tx, else both
 std::vector<int> instances_of(Bench& bench) {
@@ -203,7 +156,7 @@ class SlotFill {
           if (flows[w][p].empty()) continue;
           while (bench_.inst[w]->mac[p].backlog() < 8) {
             const size_t index = flows[w][p][next[w][p]++ % flows[w][p].size()];
-            const Frame fr = bench_.make_frame(flow_packet(flow_of(w, index)));
+            const Frame fr = bench_.make_frame(flow_packet(flow_of(w, index), kTcpFlags));
             on_frame(w, fr.id, index);
             window_[w].insert(fr.id);
             bench_.inst[w]->send(fr, p);
@@ -517,7 +470,7 @@ void PathTest::look_up_all(const char* what) {
     r.hits = r.wrong = 0;
     for (size_t i = 0; i < r.flows.size(); ++i)
       for (int p = 0; p < 2; ++p) {
-        const Frame fr = bench_.make_frame(flow_packet(r.flows[i].flow));
+        const Frame fr = bench_.make_frame(flow_packet(r.flows[i].flow, kTcpFlags));
         r.frame_flow[fr.id] = i;
         bench_.inst[w]->send(fr, p);
       }
@@ -808,7 +761,7 @@ void StashTest::step_fed() {
         if (in.mac[p].backlog() >= 2) continue;
         const size_t stage = static_cast<size_t>(bench_.rng() % stages_[w].size());
         const int key = static_cast<int>(bench_.rng() % kStashKeys);
-        PacketSpec s = flow_packet(stages_[w][stage].flow[key]);
+        PacketSpec s = flow_packet(stages_[w][stage].flow[key], kTcpFlags);
         s.length = 64 + static_cast<int>(bench_.rng() % 64);
         in.send(bench_.make_frame(s), p);
       }
@@ -851,7 +804,7 @@ void StashTest::look_up_all(const char* what) {
     for (size_t s = 0; s < stages_[w].size(); ++s)
       for (int i = 0; i < kStashKeys; ++i)
         for (int p = 0; p < 2; ++p) {
-          const Frame fr = bench_.make_frame(flow_packet(stages_[w][s].flow[i]));
+          const Frame fr = bench_.make_frame(flow_packet(stages_[w][s].flow[i], kTcpFlags));
           frame_key_[w][fr.id] = std::make_pair(static_cast<int>(s), i);
           bench_.inst[w]->send(fr, p);
         }

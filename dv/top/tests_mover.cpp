@@ -12,6 +12,7 @@
 #include "crc.h"
 #include "dfc_defs.h"
 #include "dfc_regs.h"
+#include "flows.h"
 #include "mover.h"
 
 namespace {
@@ -23,54 +24,12 @@ const int kBatch = 64;
 
 Action flow_action(int index) { return queue_action(1 + index % 4000); }
 
-// Outer IPv4 five-tuple, as the exact template reads it
-std::vector<ExField> five_tuple() {
-  return {{DEF_HV_OUTER + DEF_L_L3INFO, 1, 0x03},  {DEF_HV_OUTER + DEF_L_SRC + 12, 4, 0xFF},
-          {DEF_HV_OUTER + DEF_L_DST + 12, 4, 0xFF}, {DEF_HV_OUTER + DEF_L_PROTO, 1, 0xFF},
-          {DEF_HV_OUTER + DEF_L_SPORT, 2, 0xFF},    {DEF_HV_OUTER + DEF_L_DPORT, 2, 0xFF},
-          {DEF_HV_OUTER + DEF_L_L4TYPE, 1, 0xFF}};
-}
-
-struct Flow {
-  uint32_t src;
-  uint32_t dst;
-  uint16_t sport;
-  uint16_t dport;
-  int bucket[2];
+// Flows with their bucket in each table; their frames carry ACK alone
+struct Flow : FlowKey {
+  int bucket[2] = {0, 0};
   bool committed = false;
 };
-
-std::vector<uint8_t> flow_bytes(const Flow& f) {
-  return {1u << DEF_L3I_IPV4,
-          static_cast<uint8_t>(f.src >> 24),
-          static_cast<uint8_t>(f.src >> 16),
-          static_cast<uint8_t>(f.src >> 8),
-          static_cast<uint8_t>(f.src),
-          static_cast<uint8_t>(f.dst >> 24),
-          static_cast<uint8_t>(f.dst >> 16),
-          static_cast<uint8_t>(f.dst >> 8),
-          static_cast<uint8_t>(f.dst),
-          6,
-          static_cast<uint8_t>(f.sport >> 8),
-          static_cast<uint8_t>(f.sport),
-          static_cast<uint8_t>(f.dport >> 8),
-          static_cast<uint8_t>(f.dport),
-          DEF_L4_TCP};
-}
-
-PacketSpec flow_packet(const Flow& f) {
-  PacketSpec s;
-  s.ip.version = 4;
-  for (int i = 0; i < 4; ++i) {
-    s.ip.src[12 + i] = static_cast<uint8_t>(f.src >> (24 - 8 * i));
-    s.ip.dst[12 + i] = static_cast<uint8_t>(f.dst >> (24 - 8 * i));
-  }
-  s.l4.type = DEF_L4_TCP;
-  s.l4.sport = f.sport;
-  s.l4.dport = f.dport;
-  s.l4.tcp_flags = 0x10;
-  return s;
-}
+const uint8_t kTcpFlags = 0x10;
 
 class FillRun {
  public:
@@ -158,7 +117,7 @@ void FillRun::background(int frames) {
       f.sport = static_cast<uint16_t>(bench_.rng());
       f.dport = static_cast<uint16_t>(bench_.rng());
     }
-    in_.send(bench_.make_frame(flow_packet(f)), n % 2);
+    in_.send(bench_.make_frame(flow_packet(f, kTcpFlags)), n % 2);
   }
 }
 
@@ -191,7 +150,7 @@ void FillRun::moving_flow(const Flow& f, size_t index, const MoverOutcome& plann
   mac.idle_gap = 1;
   in_.check_start_latency = false;
   for (int n = 0; n < 1500; ++n) {
-    const Frame fr = bench_.make_frame(flow_packet(moving));
+    const Frame fr = bench_.make_frame(flow_packet(moving, kTcpFlags));
     ids.insert(fr.id);
     in_.send(fr, 0);
   }
@@ -366,10 +325,6 @@ DisplaceKeys find_displace_keys(Instance& in, uint32_t base) {
   return keys;
 }
 
-uint32_t place_info(int table, int way, int bucket) {
-  return static_cast<uint32_t>(table | way << 2 | bucket << 4);
-}
-
 }  // namespace
 
 // Instance named by +inst=rx or +inst=tx, else the given one
@@ -477,11 +432,11 @@ void test_exact_displace(Bench& bench) {
       for (int n = 0; n < rounds; ++n) {
         const DisplaceKeys& k = keys[w];
         for (size_t i = 0; i < k.pair.size(); ++i) {
-          const Frame f = bench.make_frame(flow_packet(k.pair[i]));
+          const Frame f = bench.make_frame(flow_packet(k.pair[i], kTcpFlags));
           if (i == 7) looked_up[f.id] = 1;
           bench.inst[w]->send(f, n % 2);
         }
-        const Frame f = bench.make_frame(flow_packet(k.single));
+        const Frame f = bench.make_frame(flow_packet(k.single, kTcpFlags));
         looked_up[f.id] = 0;
         bench.inst[w]->send(f, 1 - n % 2);
       }
@@ -778,7 +733,7 @@ void PathTest::look_up_all(const char* what) {
     r.hits = r.wrong = 0;
     for (size_t i = 0; i < r.flows.size(); ++i)
       for (int p = 0; p < 2; ++p) {
-        const Frame fr = bench_.make_frame(flow_packet(r.flows[i].flow));
+        const Frame fr = bench_.make_frame(flow_packet(r.flows[i].flow, kTcpFlags));
         r.frame_flow[fr.id] = i;
         bench_.inst[w]->send(fr, p);
       }
@@ -814,7 +769,7 @@ void PathTest::lookups_in_every_slot(const char* what) {
       for (int p = 0; p < 2; ++p)
         while (bench_.inst[w]->mac[p].backlog() < 8) {
           const size_t index = r.rotation[r.next_in_rotation[p]++ % r.rotation.size()];
-          const Frame fr = bench_.make_frame(flow_packet(r.flows[index].flow));
+          const Frame fr = bench_.make_frame(flow_packet(r.flows[index].flow, kTcpFlags));
           r.frame_flow[fr.id] = index;
           r.window_frames.insert(fr.id);
           bench_.inst[w]->send(fr, p);
