@@ -4,41 +4,51 @@
 
 module dfc_wcam_checker #(
     parameter STAGE    = 0,
-    parameter WC_RULES = 1024
+    parameter WC_RULES = 1024,
+    // Registers ahead of the wcam's first input (the early marker in stage
+    // cycle 1): the parser, compress and the stages before it on the lookup
+    // path, and at least the engine's bus register and the stage hop on the
+    // update bus
+    parameter LOOKUP_OFFSET = `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * STAGE + 1,
+    parameter UPDATE_OFFSET = 2
 ) (
-    input logic                                                         clk,
-    input logic                                                         rst,
-    input logic                                                         lookup,
-    input logic                                                         upd,
-    input logic                                                         upd_early,
-    input logic                                                         epoch,
-    input logic [                                    `DFC_WC_KEY_W-1:0] key,
-    input logic                                                         wc_hit,
-    input logic [                                                 10:0] wc_index,
-    input logic                                                         upd_valid,
-    input logic [                                       `DFC_TGT_W-1:0] upd_target,
-    input logic [                                                  1:0] upd_stage,
-    input logic [                                    `DFC_UPD_OP_W-1:0] upd_op,
-    input logic [                                  `DFC_UPD_ADDR_W-1:0] upd_addr,
-    input logic [                                                  1:0] upd_vis_we,
-    input logic [                                  `DFC_UPD_MASK_W-1:0] upd_mask,
-    input logic                                                         upd_ready,
-    input logic                                                         upd_rsp_valid,
-    input logic [                                   `DFC_UPD_RSP_W-1:0] upd_rsp_data,
-    input logic [                                       `DFC_TGT_W-1:0] vq_target,
-    input logic [                                                  1:0] vq_stage,
-    input logic [                                  `DFC_UPD_ADDR_W-1:0] vq_addr,
-    input logic [                              2*`DFC_WC_SEG_RULES-1:0] vq_vis,
-    input logic                                                         view_copy,
-    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map0,
-    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map1,
-    input logic                                                         lookup_s4,
-    input logic [                   (WC_RULES/`DFC_WC_SEG_RULES)*5-1:0] map_s4,
-    input logic [    WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] seg_hit,
-    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*6-1:0] seg_rule,
-    input logic [    WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] row_write,
-    input logic [                                                  1:0] apply_vis_we,
-    input logic                                                         apply_swap
+    input logic                                                           clk,
+    input logic                                                           rst_port,
+    input logic                                                           rst,
+    input logic [(WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS+5)/6-1:0] rst_group,
+    input logic                                                           lookup,
+    input logic                                                           upd,
+    input logic                                                           upd_early,
+    input logic                                                           epoch,
+    input logic [                                      `DFC_WC_KEY_W-1:0] key,
+    input logic                                                           wc_hit,
+    input logic [                                                   10:0] wc_index,
+    input logic                                                           upd_valid,
+    input logic [                                         `DFC_TGT_W-1:0] upd_target,
+    input logic [                                                    1:0] upd_stage,
+    input logic [                                      `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [                                    `DFC_UPD_ADDR_W-1:0] upd_addr,
+    input logic [                                                    1:0] upd_vis_we,
+    input logic [                                    `DFC_UPD_MASK_W-1:0] upd_mask,
+    input logic                                                           upd_ready,
+    input logic                                                           upd_rsp_valid,
+    input logic [                                     `DFC_UPD_RSP_W-1:0] upd_rsp_data,
+    input logic [                                         `DFC_TGT_W-1:0] vq_target,
+    input logic [                                                    1:0] vq_stage,
+    input logic [                                    `DFC_UPD_ADDR_W-1:0] vq_addr,
+    input logic [                                2*`DFC_WC_SEG_RULES-1:0] vq_vis,
+    input logic                                                           view_copy,
+    input logic [  (WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map0,
+    input logic [  (WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*5-1:0] map1,
+    input logic                                                           lookup_s5,
+    input logic [                     (WC_RULES/`DFC_WC_SEG_RULES)*5-1:0] map_s5,
+    input logic [      WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] seg_hit,
+    input logic [  (WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*6-1:0] seg_rule,
+    input logic [      WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] seg_hit_rx,
+    input logic [  (WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS)*6-1:0] seg_rule_rx,
+    input logic [      WC_RULES/`DFC_WC_SEG_RULES+`DFC_WC_SPARE_SEGS-1:0] row_write,
+    input logic [                                                    1:0] apply_vis_we,
+    input logic                                                           apply_swap
 );
 
   localparam SEGMENTS = WC_RULES / `DFC_WC_SEG_RULES + `DFC_WC_SPARE_SEGS;
@@ -47,8 +57,59 @@ module dfc_wcam_checker #(
   localparam ROW_W = $clog2(`DFC_WC_ROWS);
   localparam POSITIONS = WC_RULES / `DFC_WC_SEG_RULES;
   localparam INDEX_W = SEG_W + RULE_W;
+  localparam GROUPS = (SEGMENTS + 5) / 6;
+  localparam UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
+  localparam GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
   int failures = 0;
+
+  // Count a failure here and in the shared package
+  function automatic void fail();
+    failures++;
+    dfc_check_pkg::count_failure();
+  endfunction
+
+  // Reset copies
+  if (UNIT_DEPTH > LOOKUP_OFFSET || UNIT_DEPTH > UPDATE_OFFSET) begin : g_unit_depth
+    $error(
+        "wcam: reset copy depth %0d exceeds the offset %0d or %0d",
+        UNIT_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  if (GROUP_DEPTH > LOOKUP_OFFSET || GROUP_DEPTH > UPDATE_OFFSET) begin : g_group_depth
+    $error(
+        "wcam: group reset depth %0d exceeds the offset %0d or %0d",
+        GROUP_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  int unsigned cycles = 0;
+
+  always_ff @(posedge clk) begin
+    if (cycles <= GROUP_DEPTH) cycles <= cycles + 1;
+  end
+
+  a_unit_reset_copy :
+  assert property (@(posedge clk) (cycles >= UNIT_DEPTH) |-> rst == $past(rst_port, UNIT_DEPTH))
+  else begin
+    fail();
+    $error("wcam: unit reset copy %0b is not the port reset of %0d cycles before", rst, UNIT_DEPTH);
+  end
+
+  a_group_reset_copy :
+  assert property (@(posedge clk) (cycles >= GROUP_DEPTH) |-> rst_group == {GROUPS{$past(
+      rst_port, GROUP_DEPTH
+  )}})
+  else begin
+    fail();
+    $error("wcam: group reset copies %b are not the port reset of %0d cycles before", rst_group,
+           GROUP_DEPTH);
+  end
 
   wire addressed = upd_valid && upd_early && (upd_target == `DFC_TGT_WCAM) &&
       (upd_stage == STAGE[1:0]);
@@ -85,21 +146,21 @@ module dfc_wcam_checker #(
   a_ready_when_addressed :
   assert property (@(posedge clk) disable iff (rst) upd_ready == addressed)
   else begin
-    failures++;
+    fail();
     $error("wcam: upd_ready %0b does not follow the addressed request", upd_ready);
   end
 
   a_no_lookup_in_update_slot :
   assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
   else begin
-    failures++;
+    fail();
     $error("wcam: lookup and upd marker in the same cycle");
   end
 
   a_early_marker :
   assert property (@(posedge clk) disable iff (rst) upd_early |=> upd)
   else begin
-    failures++;
+    fail();
     $error("wcam: early marker not followed by the upd marker");
   end
 
@@ -108,14 +169,14 @@ module dfc_wcam_checker #(
   a_row_write_in_slot :
   assert property (@(posedge clk) disable iff (rst) (row_write != '0) |-> upd && !lookup)
   else begin
-    failures++;
+    fail();
     $error("wcam: row write outside the update slot");
   end
 
   a_view_change_in_slot :
   assert property (@(posedge clk) disable iff (rst) (apply_vis_we != 2'b00) || apply_swap |-> upd)
   else begin
-    failures++;
+    fail();
     $error("wcam: visibility or map change outside the update slot");
   end
 
@@ -125,14 +186,14 @@ module dfc_wcam_checker #(
       row_write
   ))
   else begin
-    failures++;
+    fail();
     $error("wcam: accepted row write not applied in the next cycle");
   end
 
   a_no_response :
   assert property (@(posedge clk) disable iff (rst) !upd_rsp_valid && (upd_rsp_data == '0))
   else begin
-    failures++;
+    fail();
     $error("wcam: response driven although wcam has no read op");
   end
 
@@ -141,14 +202,14 @@ module dfc_wcam_checker #(
       {lookup, upd, upd_valid, view_copy}
   ))
   else begin
-    failures++;
+    fail();
     $error("wcam: unknown control input");
   end
 
   a_known_lookup :
   assert property (@(posedge clk) disable iff (rst) lookup |-> !$isunknown({epoch, key}))
   else begin
-    failures++;
+    fail();
     $error("wcam: unknown epoch or key on a lookup");
   end
 
@@ -158,7 +219,7 @@ module dfc_wcam_checker #(
       upd_ready |-> (upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS) ||
                     (upd_op == `DFC_UOP_WC_SEGSWAP))
   else begin
-    failures++;
+    fail();
     $error("wcam: unknown update op %0d", upd_op);
   end
 
@@ -169,7 +230,7 @@ module dfc_wcam_checker #(
       {upd_addr, upd_mask, upd_vis_we}
   ) && (upd_addr[ROW_W+:SEG_W] < SEGMENTS))
   else begin
-    failures++;
+    fail();
     $error("wcam: update segment %0d out of range", upd_addr[ROW_W+:SEG_W]);
   end
 
@@ -178,7 +239,7 @@ module dfc_wcam_checker #(
       upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP) |->
       (upd_addr[0+:SEG_W] < SEGMENTS) && (upd_addr[SEG_W+:SEG_W] < SEGMENTS))
   else begin
-    failures++;
+    fail();
     $error("wcam: swap position out of range");
   end
 
@@ -186,14 +247,14 @@ module dfc_wcam_checker #(
   a_map0_permutation :
   assert property (@(posedge clk) disable iff (rst) is_permutation(map0))
   else begin
-    failures++;
+    fail();
     $error("wcam: epoch 0 segment map is not a permutation");
   end
 
   a_map1_permutation :
   assert property (@(posedge clk) disable iff (rst) is_permutation(map1))
   else begin
-    failures++;
+    fail();
     $error("wcam: epoch 1 segment map is not a permutation");
   end
 
@@ -201,35 +262,67 @@ module dfc_wcam_checker #(
   a_hit_after_lookup :
   assert property (@(posedge clk) disable iff (rst) wc_hit |-> $past(lookup, `DFC_WC_LAT))
   else begin
-    failures++;
+    fail();
     $error("wcam: hit without a lookup %0d cycles earlier", `DFC_WC_LAT);
   end
 
   a_index_in_range :
   assert property (@(posedge clk) disable iff (rst) wc_hit |-> (wc_index[RULE_W+:SEG_W] < SEGMENTS))
   else begin
-    failures++;
+    fail();
     $error("wcam: hit index %0d outside the physical rules", wc_index);
   end
 
   a_index_zero_on_miss :
   assert property (@(posedge clk) disable iff (rst) !wc_hit |-> (wc_index == '0))
   else begin
-    failures++;
+    fail();
     $error("wcam: index %0d without a hit", wc_index);
   end
 
   a_position_lowest :
   assert property (@(posedge clk) disable iff (rst) {wc_hit, wc_index[INDEX_W-1:0]} == $past(
-      (lookup_s4 && !rst) ? lowest_rule(seg_hit, seg_rule, map_s4) : '0
+      (lookup_s5 && !rst) ? lowest_rule(seg_hit_rx, seg_rule_rx, map_s5) : '0
   ))
-  else
+  else begin
+    fail();
     $error("wcam: hit %0b index %0d is not the lowest hitting position's rule", wc_hit, wc_index);
+  end
+
+  // Segment results cross to the encoder through the receiving registers
+  a_segment_received :
+  assert property (@(posedge clk) 1'b1 |=> (seg_hit_rx == $past(
+      seg_hit
+  )) && (seg_rule_rx == $past(
+      seg_rule
+  )))
+  else begin
+    fail();
+    $error("wcam: receiving registers do not hold the segment results of the cycle before");
+  end
+
+  // A header uses the map that the registers hold in its cycle 3, which has
+  // every change of the update slots ahead of it and none behind it
+  logic                       header_epoch;
+  logic [POSITIONS*SEG_W-1:0] header_map;
+
+  always_ff @(posedge clk) begin
+    header_epoch <= epoch;
+  end
+
+  assign header_map = header_epoch ? map1[POSITIONS*SEG_W-1:0] : map0[POSITIONS*SEG_W-1:0];
+
+  a_header_map :
+  assert property (@(posedge clk) disable iff (rst) lookup_s5 |-> map_s5 == $past(header_map, 2))
+  else begin
+    fail();
+    $error("wcam: header map %h is not the map of its cycle 3", map_s5);
+  end
 
   a_query_quiet :
   assert property (@(posedge clk) disable iff (rst) !$past(vq_addressed) |-> (vq_vis == '0))
   else begin
-    failures++;
+    fail();
     $error("wcam: visibility query answered although not addressed");
   end
 
@@ -249,7 +342,9 @@ bind dfc_wcam dfc_wcam_checker #(
     .WC_RULES(WC_RULES)
 ) u_dfc_wcam_checker (
     .clk          (clk),
-    .rst          (rst),
+    .rst_port     (rst),
+    .rst          (rst_unit),
+    .rst_group    (rst_group),
     .lookup       (lookup),
     .upd          (upd),
     .upd_early    (upd_early),
@@ -274,10 +369,12 @@ bind dfc_wcam dfc_wcam_checker #(
     .view_copy    (view_copy),
     .map0         (map0_reg),
     .map1         (map1_reg),
-    .lookup_s4    (lookup_s4_reg),
-    .map_s4       (map_s4_reg),
+    .lookup_s5    (lookup_s5_reg),
+    .map_s5       (map_s5_reg),
     .seg_hit      (seg_hit),
     .seg_rule     (seg_rule),
+    .seg_hit_rx   (seg_hit_rx_reg),
+    .seg_rule_rx  (seg_rule_rx_reg),
     .row_write    (write_reg),
     .apply_vis_we (apply_vis_we_reg),
     .apply_swap   (swap_reg)

@@ -25,6 +25,7 @@ module dfc_wcam_segment_checker (
   assert property (@(posedge clk) 1'b1 |=> lowest_bit_ok($past(match), seg_hit, seg_rule))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("wcam: segment hit %0b rule %0d is not the lowest match", seg_hit, seg_rule);
   end
 

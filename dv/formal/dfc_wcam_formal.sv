@@ -46,6 +46,9 @@ module dfc_wcam_formal #(
   logic [          SEG_RULES-1:0] match_past_reg     [0:SEGMENTS-1];
   logic                           started_reg = 1'b0;
   logic [              INDEX_W:0] lowest_past_reg;
+  logic [                    1:0] steps_reg = 2'd0;
+  logic                           epoch_past_reg;
+  logic [    POSITIONS*SEG_W-1:0] map_past_reg       [         1:2];
 
   dfc_wcam #(
       .STAGE   (0),
@@ -110,14 +113,14 @@ module dfc_wcam_formal #(
     return result;
   endfunction
 
-  // Keep last cycle's encoder inputs
+  // Keep last cycle's encoder inputs, the received segment results
   always @(posedge clk) begin
     started_reg <= !first_reg;
-    if (rst) begin
+    if (u_wcam.rst_unit) begin
       lowest_past_reg <= '0;
     end else begin
-      lowest_past_reg <= u_wcam.lookup_s4_reg ?
-          lowest_rule(u_wcam.seg_hit, u_wcam.seg_rule, u_wcam.map_s4_reg) : '0;
+      lowest_past_reg <= u_wcam.lookup_s5_reg ?
+          lowest_rule(u_wcam.seg_hit_rx_reg, u_wcam.seg_rule_rx_reg, u_wcam.map_s5_reg) : '0;
     end
   end
 
@@ -139,9 +142,22 @@ module dfc_wcam_formal #(
     end
   endgenerate
 
-  // Position encoder
+  // Map of each header as the registers hold it in its cycle 3, two cycles
+  // before the select
   always @(posedge clk) begin
-    if (!rst) begin
+    if (steps_reg != 2'd3) steps_reg <= steps_reg + 2'd1;
+    epoch_past_reg <= epoch;
+    map_past_reg[1] <= epoch_past_reg ? u_wcam.map1_reg[POSITIONS*SEG_W-1:0] :
+        u_wcam.map0_reg[POSITIONS*SEG_W-1:0];
+    map_past_reg[2] <= map_past_reg[1];
+    if (steps_reg == 2'd3) begin
+      wc_header_map : assert (u_wcam.map_s5_reg == map_past_reg[2]);
+    end
+  end
+
+  // Position encoder, once the unit's reset copy holds a known value
+  always @(posedge clk) begin
+    if (started_reg && !u_wcam.rst_unit) begin
       wc_position_lowest : assert ({wc_hit, wc_index[INDEX_W-1:0]} == lowest_past_reg);
     end
   end

@@ -59,6 +59,31 @@ module dfc_wcam #(
   localparam GROUP_SEGS = 6;
   localparam GROUPS = (SEGMENTS + GROUP_SEGS - 1) / GROUP_SEGS;
 
+  // Reset copies, the unit's own and one per group of segments
+  wire              rst_unit;
+  wire [GROUPS-1:0] rst_group;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_rst_group
+      dfc_reset_copy #(
+          .DEPTH(1)
+      ) u_rst_group (
+          .clk    (clk),
+          .rst_in (rst_unit),
+          .rst_out(rst_group[group])
+      );
+    end
+  endgenerate
+
   // Update address fields
   localparam ADDR_ROW = 0;
   localparam ADDR_SEG = ROW_W;
@@ -110,6 +135,7 @@ module dfc_wcam #(
 
   integer                         g;
   integer                         m;
+  integer                         v;
 
   // Pick the segments and groups that the op touches
   always @* begin
@@ -129,7 +155,7 @@ module dfc_wcam #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       write_reg        <= {SEGMENTS{1'b0}};
       vis_sel_reg      <= {SEGMENTS{1'b0}};
       apply_vis_we_reg <= 2'b00;
@@ -160,6 +186,8 @@ module dfc_wcam #(
   reg                         epoch_s3_reg;
   reg                         lookup_s4_reg;
   reg  [ POSITIONS*SEG_W-1:0] map_s4_reg;
+  reg                         lookup_s5_reg;
+  reg  [ POSITIONS*SEG_W-1:0] map_s5_reg;
   reg                         wc_hit_reg;
   reg  [         INDEX_W-1:0] wc_index_reg;
 
@@ -168,6 +196,7 @@ module dfc_wcam #(
   reg  [           RULES-1:0] vis1_reg;
   reg  [           RULES-1:0] vis0_next;
   reg  [           RULES-1:0] vis1_next;
+  reg  [           RULES-1:0] vis_view_reg;
   reg  [  SEGMENTS*SEG_W-1:0] map0_reg;
   reg  [  SEGMENTS*SEG_W-1:0] map1_reg;
   reg  [  SEGMENTS*SEG_W-1:0] map0_next;
@@ -178,18 +207,17 @@ module dfc_wcam #(
   reg  [           SEG_W-1:0] entry_b;
   reg  [ SEG_SPACE*SEG_W-1:0] map_read;
 
-  // Segment columns
-  wire [           RULES-1:0] vis_view;
+  // Segment columns and the registers that receive their results
   wire [        SEGMENTS-1:0] seg_hit;
+  wire [ SEGMENTS*RULE_W-1:0] seg_rule;
+  reg  [        SEGMENTS-1:0] seg_hit_rx_reg;
+  reg  [ SEGMENTS*RULE_W-1:0] seg_rule_rx_reg;
   wire [       SEG_SPACE-1:0] seg_hit_any;
   wire [SEG_SPACE*RULE_W-1:0] seg_rule_any;
-  wire [ SEGMENTS*RULE_W-1:0] seg_rule;
-
-  assign vis_view = epoch_s3_reg ? vis1_reg : vis0_reg;
 
   // Pad to every 5-bit segment number so that no read runs off the end
-  assign seg_hit_any = {{PAD_SEGS{1'b0}}, seg_hit};
-  assign seg_rule_any = {{(PAD_SEGS * RULE_W) {1'b0}}, seg_rule};
+  assign seg_hit_any  = {{PAD_SEGS{1'b0}}, seg_hit_rx_reg};
+  assign seg_rule_any = {{(PAD_SEGS * RULE_W) {1'b0}}, seg_rule_rx_reg};
 
   genvar segment;
   generate
@@ -202,7 +230,7 @@ module dfc_wcam #(
           .row      (group_row_reg[segment/GROUP_SEGS]),
           .row_data (group_data_reg[segment/GROUP_SEGS]),
           .rule_mask(group_mask_reg[segment/GROUP_SEGS]),
-          .visible  (vis_view[segment*SEG_RULES+:SEG_RULES]),
+          .visible  (vis_view_reg[segment*SEG_RULES+:SEG_RULES]),
           .seg_hit  (seg_hit[segment]),
           .seg_rule (seg_rule[segment*RULE_W+:RULE_W])
       );
@@ -217,6 +245,12 @@ module dfc_wcam #(
     end
   endgenerate
 
+  // Receive the segment results
+  always @(posedge clk) begin
+    seg_hit_rx_reg  <= seg_hit;
+    seg_rule_rx_reg <= seg_rule;
+  end
+
   // Select each position's segment result
   reg     [      (1<<POS_W)-1:0] pos_hit;
   reg     [POSITIONS*RULE_W-1:0] pos_rule;
@@ -230,8 +264,8 @@ module dfc_wcam #(
     pos_hit  = {(1 << POS_W) {1'b0}};
     pos_rule = {(POSITIONS * RULE_W) {1'b0}};
     for (p = 0; p < POSITIONS; p = p + 1) begin
-      pos_hit[p] = seg_hit_any[map_s4_reg[p*SEG_W+:SEG_W]];
-      pos_rule[p*RULE_W+:RULE_W] = seg_rule_any[map_s4_reg[p*SEG_W+:SEG_W]*RULE_W+:RULE_W];
+      pos_hit[p] = seg_hit_any[map_s5_reg[p*SEG_W+:SEG_W]];
+      pos_rule[p*RULE_W+:RULE_W] = seg_rule_any[map_s5_reg[p*SEG_W+:SEG_W]*RULE_W+:RULE_W];
     end
   end
 
@@ -243,33 +277,36 @@ module dfc_wcam #(
       .index(pos_win)
   );
 
-  assign win_segment = map_s4_reg[pos_win*SEG_W+:SEG_W];
+  assign win_segment = map_s5_reg[pos_win*SEG_W+:SEG_W];
   assign win_rule = pos_rule[pos_win*RULE_W+:RULE_W];
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       lookup_s3_reg <= 1'b0;
       lookup_s4_reg <= 1'b0;
+      lookup_s5_reg <= 1'b0;
       wc_hit_reg    <= 1'b0;
       wc_index_reg  <= {INDEX_W{1'b0}};
     end else begin
       lookup_s3_reg <= lookup;
       lookup_s4_reg <= lookup_s3_reg;
-      wc_hit_reg    <= lookup_s4_reg && pos_found;
-      wc_index_reg  <= (lookup_s4_reg && pos_found) ? {win_segment, win_rule} : {INDEX_W{1'b0}};
+      lookup_s5_reg <= lookup_s4_reg;
+      wc_hit_reg    <= lookup_s5_reg && pos_found;
+      wc_index_reg  <= (lookup_s5_reg && pos_found) ? {win_segment, win_rule} : {INDEX_W{1'b0}};
     end
   end
 
-  // Capture the header's map in cycle 3, because a swap in the slot right
-  // behind it lands before cycle 4
+  // Read the header's map in cycle 3 and carry it to the select. A swap in
+  // the update slot right behind the header lands at the end of cycle 3, so
+  // a later read would give the header the new map.
   always @(posedge clk) begin
     epoch_s3_reg <= epoch;
     map_s4_reg   <= epoch_s3_reg ? map1_reg[POSITIONS*SEG_W-1:0] : map0_reg[POSITIONS*SEG_W-1:0];
+    map_s5_reg   <= map_s4_reg;
   end
 
   assign wc_hit   = wc_hit_reg;
   assign wc_index = wc_index_reg;
-
 
   // View copy first, then the update on top of it
   always @* begin
@@ -312,18 +349,34 @@ module dfc_wcam #(
     end
   end
 
+  // Each group of segments clears its visibility on its own reset copy
   always @(posedge clk) begin
-    if (rst) begin
-      vis0_reg <= {RULES{1'b0}};
-      vis1_reg <= {RULES{1'b0}};
+    for (v = 0; v < SEGMENTS; v = v + 1) begin
+      if (rst_group[v/GROUP_SEGS]) begin
+        vis0_reg[v*SEG_RULES+:SEG_RULES] <= {SEG_RULES{1'b0}};
+        vis1_reg[v*SEG_RULES+:SEG_RULES] <= {SEG_RULES{1'b0}};
+      end else begin
+        vis0_reg[v*SEG_RULES+:SEG_RULES] <= vis0_next[v*SEG_RULES+:SEG_RULES];
+        vis1_reg[v*SEG_RULES+:SEG_RULES] <= vis1_next[v*SEG_RULES+:SEG_RULES];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_unit) begin
       map0_reg <= map_identity;
       map1_reg <= map_identity;
     end else begin
-      vis0_reg <= vis0_next;
-      vis1_reg <= vis1_next;
       map0_reg <= map0_next;
       map1_reg <= map1_next;
     end
+  end
+
+  // Register the view of the header's epoch beside the segments. It is taken
+  // from the next state, so a header sees exactly the bits that the
+  // registers hold in its cycle 3.
+  always @(posedge clk) begin
+    vis_view_reg <= epoch ? vis1_next : vis0_next;
   end
 
   // Visibility query
@@ -347,7 +400,7 @@ module dfc_wcam #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       vq_vis_reg <= {(2 * SEG_RULES) {1'b0}};
     end else begin
       vq_vis_reg <= vq_addressed ? vq_pairs : {(2 * SEG_RULES) {1'b0}};

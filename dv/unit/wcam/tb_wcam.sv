@@ -129,43 +129,6 @@ module tb_wcam;
       .view_copy_epoch(view_copy_epoch)
   );
 
-  // Failure counts of the bound checkers, one wcam, its segments and their tiles
-  localparam int BIG_SEGMENTS = BIG_RULES / SEG_RULES + `DFC_WC_SPARE_SEGS;
-  localparam int SMALL_SEGMENTS = SMALL_RULES / SEG_RULES + `DFC_WC_SPARE_SEGS;
-
-  int big_segment_failures[BIG_SEGMENTS];
-  int big_tile_failures[BIG_SEGMENTS][STRIDES];
-  int small_segment_failures[SMALL_SEGMENTS];
-  int small_tile_failures[SMALL_SEGMENTS][STRIDES];
-
-  for (genvar segment = 0; segment < BIG_SEGMENTS; segment++) begin : g_big_failures
-    assign big_segment_failures[segment] =
-        u_big.g_segment[segment].u_segment.u_dfc_wcam_segment_checker.failures;
-    for (genvar stride = 0; stride < STRIDES; stride++) begin : g_tile
-      assign big_tile_failures[segment][stride] =
-          u_big.g_segment[segment].u_segment.g_stride[stride].u_tile.u_ram_checker.failures;
-    end
-  end
-
-  for (genvar segment = 0; segment < SMALL_SEGMENTS; segment++) begin : g_small_failures
-    assign small_segment_failures[segment] =
-        u_small.g_segment[segment].u_segment.u_dfc_wcam_segment_checker.failures;
-    for (genvar stride = 0; stride < STRIDES; stride++) begin : g_tile
-      assign small_tile_failures[segment][stride] =
-          u_small.g_segment[segment].u_segment.g_stride[stride].u_tile.u_ram_checker.failures;
-    end
-  end
-
-  function automatic int checker_failures();
-    int sum;
-    sum = u_big.u_dfc_wcam_checker.failures + u_small.u_dfc_wcam_checker.failures;
-    foreach (big_segment_failures[segment]) sum += big_segment_failures[segment];
-    foreach (big_tile_failures[segment, stride]) sum += big_tile_failures[segment][stride];
-    foreach (small_segment_failures[segment]) sum += small_segment_failures[segment];
-    foreach (small_tile_failures[segment, stride]) sum += small_tile_failures[segment][stride];
-    return sum;
-  endfunction
-
   // Update requests as the engine issues them
   typedef struct {
     int                         dut;
@@ -232,9 +195,8 @@ module tb_wcam;
   // Watchdog
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
-      $error("watchdog: no end after %0d cycles in phase %s", WATCHDOG_CYCLES, phase);
       $display("TEST FAILED");
-      $finish;
+      $fatal(1, "watchdog: no end after %0d cycles in phase %s", WATCHDOG_CYCLES, phase);
     end
   end
 
@@ -884,6 +846,10 @@ module tb_wcam;
     repeat (8) @(posedge clk);
     #1;
     rst = 1'b0;
+
+    // Keep the inputs idle while the unit's reset copies still clear it
+    repeat (`DFC_RST_GROUP_DEPTH) @(posedge clk);
+    #1;
     running = 1'b1;
     $display("[%0d] reset released", cycle);
 
@@ -1060,10 +1026,13 @@ module tb_wcam;
       errors++;
     end
 
-    $display("%0d assertion failures in the checkers", checker_failures());
-    if (errors == 0 && checker_failures() == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    $display("%0d errors, %0d assertion failures in the checkers", errors, dfc_check_pkg::failures);
+    if (errors == 0 && dfc_check_pkg::failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    $display("TEST FAILED");
+    $fatal(1, "tb_wcam: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
   end
 
 endmodule
