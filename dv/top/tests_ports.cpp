@@ -17,7 +17,7 @@ namespace {
 // Partly kept beats
 
 const int kKeepGroup = 3;
-const int kCounterBank = 1;
+const int kCounterBank = 0;
 const int kCounterBase = 40;
 const int kMeterBase = 20;
 const int kQueueBase = 30;
@@ -206,7 +206,7 @@ bool KeepTest::driven_as_planned(const SentFrame& f) const {
     case kSecondLast:
       return s.beats == 2 && !s.partly[0] && s.partly[1] && s.last[1];
     default:
-      return s.beats >= 2 && !s.partly[0] && !s.partly[1] && !s.last[0];
+      return !(s.partly[0] && !s.last[0]) && !(s.beats >= 2 && s.partly[1] && !s.last[1]);
   }
 }
 
