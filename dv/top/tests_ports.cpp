@@ -284,6 +284,9 @@ void KeepTest::run() {
     bench_.inst[w]->on_result = [this, w](const Expected& e, const Result& got) { check(w, e, got); };
   }
   bench_.wait_until([&] { return rings_idle(bench_); }, 20000, "the rules and meters");
+  for (int w = 0; w < 2; ++w)
+    if (bench_.inst[w]->ring.errors)
+      bench_.error(std::string(bench_.inst[w]->name) + ": a rule or meter command was refused");
 
   // Queue every frame at line rate on all four taps, the kinds shuffled
   std::printf("%d frames on each port of both instances at line rate\n", kFramesPerPort);
