@@ -3,11 +3,18 @@
 `include "dfc_defs.vh"
 
 module dfc_exact_checker #(
-    parameter int STAGE      = 0,
-    parameter int EX_BUCKETS = 1024
+    parameter int STAGE = 0,
+    parameter int EX_BUCKETS = 1024,
+    // Registers ahead of the exact input (stage cycle 2): the parser,
+    // compress and the stages before it on the lookup path, and at least the
+    // engine's bus register and the stage hop on the update bus
+    parameter int LOOKUP_OFFSET = `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * STAGE + `DFC_KB_LAT,
+    parameter int UPDATE_OFFSET = 2
 ) (
     input logic                                 clk,
+    input logic                                 rst_port,
     input logic                                 rst,
+    input logic [                          1:0] rst_table,
     input logic                                 lookup,
     input logic                                 upd,
     input logic                                 ex_hit,
@@ -54,11 +61,62 @@ module dfc_exact_checker #(
   localparam int STASH = `DFC_EX_STASH;
   localparam int ACT_W = `DFC_ACT_W;
   localparam int ENTRY_W = `DFC_EXE_W;
-  localparam int ADDR_TABLE = 15;
-  localparam int BUCKET_FIELD_W = 10;
+  localparam int ADDR_TABLE = `DFC_UPD_EX_TABLE;
+  localparam int ADDR_BUCKET = `DFC_UPD_EX_BUCKET;
+  localparam int BUCKET_FIELD_W = `DFC_UPD_EX_BUCKET_W;
   localparam int LAT = `DFC_EX_LAT;
+  localparam int UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
+  localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
   int unsigned failures = 0;
+
+  // Count a failure here and in the shared package
+  function automatic void fail();
+    failures++;
+    dfc_check_pkg::count_failure();
+  endfunction
+
+  // Reset copies
+  if (UNIT_DEPTH > LOOKUP_OFFSET || UNIT_DEPTH > UPDATE_OFFSET) begin : g_unit_depth
+    $error(
+        "exact: reset copy depth %0d exceeds the offset %0d or %0d",
+        UNIT_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  if (GROUP_DEPTH > LOOKUP_OFFSET || GROUP_DEPTH > UPDATE_OFFSET) begin : g_group_depth
+    $error(
+        "exact: table reset depth %0d exceeds the offset %0d or %0d",
+        GROUP_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  int unsigned cycles = 0;
+
+  always_ff @(posedge clk) begin
+    if (cycles <= GROUP_DEPTH) cycles <= cycles + 1;
+  end
+
+  unit_reset_copy :
+  assert property (@(posedge clk) (cycles >= UNIT_DEPTH) |-> rst == $past(rst_port, UNIT_DEPTH))
+  else begin
+    fail();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, UNIT_DEPTH);
+  end
+
+  table_reset_copies :
+  assert property (@(posedge clk) (cycles >= GROUP_DEPTH) |-> rst_table == {2{$past(
+      rst_port, GROUP_DEPTH
+  )}})
+  else begin
+    fail();
+    $error("%m: table reset copies %b are not the port reset of %0d cycles before", rst_table,
+           GROUP_DEPTH);
+  end
 
   logic addressed;
   logic transfer;
@@ -73,7 +131,7 @@ module dfc_exact_checker #(
   marker_exclusive :
   assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
   else begin
-    failures++;
+    fail();
     $error("%m: lookup and update marker together");
   end
 
@@ -82,7 +140,7 @@ module dfc_exact_checker #(
   marker_spacing :
   assert property (@(posedge clk) disable iff (rst) upd |=> !upd [* (LAT - 1)])
   else begin
-    failures++;
+    fail();
     $error("%m: update markers closer than %0d cycles", LAT);
   end
 
@@ -90,7 +148,7 @@ module dfc_exact_checker #(
   ready_rule :
   assert property (@(posedge clk) upd_ready == (!rst && upd && addressed))
   else begin
-    failures++;
+    fail();
     $error("%m: upd_ready %b with upd %b and request %b", upd_ready, upd, addressed);
   end
 
@@ -100,14 +158,14 @@ module dfc_exact_checker #(
       {upd_target, upd_stage, upd_op, upd_addr, upd_vis_we, upd_vis_val, upd_data}
   ))
   else begin
-    failures++;
+    fail();
     $error("%m: request changed before its transfer");
   end
 
   ready_in_reset :
   assert property (@(posedge clk) rst |-> !upd_ready)
   else begin
-    failures++;
+    fail();
     $error("%m: upd_ready during reset");
   end
 
@@ -129,14 +187,14 @@ module dfc_exact_checker #(
   response_in_reset :
   assert property (@(posedge clk) reset_settled |-> !upd_rsp_valid && !ex_hit)
   else begin
-    failures++;
+    fail();
     $error("%m: response or hit during reset");
   end
 
   pipeline_empty_in_reset :
   assert property (@(posedge clk) reset_settled |-> !in_flight)
   else begin
-    failures++;
+    fail();
     $error("%m: lookup or op in flight during reset, stage 3 %b, stage 4 %b, responses %b",
            s3_markers, s4_markers, rsp_markers);
   end
@@ -145,21 +203,21 @@ module dfc_exact_checker #(
   response_due :
   assert property (@(posedge clk) disable iff (rst) transfer && reads |-> ##LAT upd_rsp_valid)
   else begin
-    failures++;
+    fail();
     $error("%m: read op without a response %0d cycles later", LAT);
   end
 
   response_asked :
   assert property (@(posedge clk) disable iff (rst) upd_rsp_valid |-> $past(transfer && reads, LAT))
   else begin
-    failures++;
+    fail();
     $error("%m: response without a read op %0d cycles earlier", LAT);
   end
 
   response_quiet :
   assert property (@(posedge clk) !upd_rsp_valid |-> upd_rsp_data == '0)
   else begin
-    failures++;
+    fail();
     $error("%m: response data while no response is given");
   end
 
@@ -167,10 +225,10 @@ module dfc_exact_checker #(
   bucket_in_range :
   assert property (@(posedge clk) disable iff (rst) transfer && (upd_op == `DFC_UOP_EX_READ ||
       upd_op == `DFC_UOP_EX_WRITE || upd_op == `DFC_UOP_EX_VIS) |->
-      upd_addr[BUCKET_FIELD_W-1:0] < EX_BUCKETS)
+      upd_addr[ADDR_BUCKET+:BUCKET_FIELD_W] < EX_BUCKETS)
   else begin
-    failures++;
-    $error("%m: bucket %0d past %0d", upd_addr[BUCKET_FIELD_W-1:0], EX_BUCKETS);
+    fail();
+    $error("%m: bucket %0d past %0d", upd_addr[ADDR_BUCKET+:BUCKET_FIELD_W], EX_BUCKETS);
   end
 
   // Track the bucket word latched last in each table
@@ -193,11 +251,11 @@ module dfc_exact_checker #(
   write_names_latched_bucket :
   assert property (@(posedge clk) disable iff (rst) transfer && upd_op == `DFC_UOP_EX_WRITE |->
       latched[upd_addr[ADDR_TABLE]] &&
-      latched_bucket[upd_addr[ADDR_TABLE]] == upd_addr[INDEX_W-1:0])
+      latched_bucket[upd_addr[ADDR_TABLE]] == upd_addr[ADDR_BUCKET+:INDEX_W])
   else begin
-    failures++;
+    fail();
     $error("%m: write of table %0d bucket %0d, which is not the latched bucket",
-           upd_addr[ADDR_TABLE], upd_addr[INDEX_W-1:0]);
+           upd_addr[ADDR_TABLE], upd_addr[ADDR_BUCKET+:INDEX_W]);
   end
 
   // Several hits are allowed only while a moved entry sits in two places
@@ -237,14 +295,14 @@ module dfc_exact_checker #(
   one_hit_or_equal_ways :
   assert property (@(posedge clk) disable iff (rst) !way_conflict)
   else begin
-    failures++;
+    fail();
     $error("%m: hits with different actions, ways %b stash %b", way_match, stash_hit);
   end
 
   one_hit_or_equal_stash :
   assert property (@(posedge clk) disable iff (rst) !stash_conflict)
   else begin
-    failures++;
+    fail();
     $error("%m: stash hits with different actions %b", stash_match);
   end
 
@@ -318,14 +376,14 @@ module dfc_exact_checker #(
   hit_is_visible_match :
   assert property (@(posedge clk) disable iff (rst) ex_hit == (|visible_match_reg[5]))
   else begin
-    failures++;
+    fail();
     $error("%m: hit %b, but visible matches %b", ex_hit, visible_match_reg[5]);
   end
 
   action_of_first_visible_match :
   assert property (@(posedge clk) disable iff (rst) ex_hit |-> ex_action == first_action)
   else begin
-    failures++;
+    fail();
     $error("%m: action %h is not the action %h of the first visible match", ex_action,
            first_action);
   end
@@ -334,7 +392,7 @@ module dfc_exact_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (|visible_match_reg[5]) && actions_equal |-> ex_action == first_action)
   else begin
-    failures++;
+    fail();
     $error("%m: visible matches with one action %h give %h", first_action, ex_action);
   end
 
@@ -348,21 +406,21 @@ module dfc_exact_checker #(
       upd_rsp_valid
   ))
   else begin
-    failures++;
+    fail();
     $error("%m: unknown hit or handshake");
   end
 
   action_known :
   assert property (@(posedge clk) disable iff (rst) ex_hit |-> !$isunknown(ex_action))
   else begin
-    failures++;
+    fail();
     $error("%m: unknown action on a hit");
   end
 
   stash_count_range :
   assert property (@(posedge clk) disable iff (rst) stash_count <= STASH)
   else begin
-    failures++;
+    fail();
     $error("%m: stash count %0d", stash_count);
   end
 
@@ -373,7 +431,9 @@ bind dfc_exact dfc_exact_checker #(
     .EX_BUCKETS(EX_BUCKETS)
 ) u_checker (
     .clk           (clk),
-    .rst           (rst),
+    .rst_port      (rst),
+    .rst           (rst_unit),
+    .rst_table     (rst_table),
     .lookup        (lookup),
     .upd           (upd),
     .ex_hit        (ex_hit),

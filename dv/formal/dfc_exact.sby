@@ -12,8 +12,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-pipeline: read_slang -I . -G EX_BUCKETS=4 -G SELECT=0 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
-select: read_slang -I . -G EX_BUCKETS=4 -G SELECT=1 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
+pipeline: read_slang -I . -G EX_BUCKETS=4 -G SELECT=0 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_reset_copy.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
+select: read_slang -I . -G EX_BUCKETS=4 -G SELECT=1 --blackboxed-module dfc_ram_sp --blackboxed-module dfc_crc --top dfc_exact_formal fakeram7_256x256.v fakeram7_256x32.v dfc_ram_sp.v dfc_reset_copy.v dfc_crc.v dfc_exact_table.v dfc_exact_stash.v dfc_exact.v dfc_exact_formal.sv
 hierarchy -top dfc_exact_formal
 cutpoint -blackbox
 # Run the steps of prep but its first check, which takes minutes before the design is optimized
@@ -32,6 +32,7 @@ rtl/include/dfc_defs.vh
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_256x32.v
 rtl/ram/dfc_ram_sp.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_crc.v
 rtl/core/dfc_exact_table.v
 rtl/core/dfc_exact_stash.v

@@ -82,6 +82,11 @@ module dfc_exact_formal #(
   // Start from reset, with headers and update markers in separate slots
   always @(posedge clk) first_reg <= 1'b0;
 
+  // Follow the unit's own reset copy, which is known from the second cycle
+  logic unit_reset;
+
+  assign unit_reset = first_reg || u_exact.rst_unit;
+
   always @(*) begin
     if (first_reg) assume (rst);
     assume (!(lookup && upd));
@@ -89,7 +94,7 @@ module dfc_exact_formal #(
 
   // Carry the header's key and epoch to the compare cycle
   always @(posedge clk) begin
-    if (rst) begin
+    if (unit_reset) begin
       lookup_reg <= '0;
     end else begin
       lookup_reg <= {lookup_reg[1], lookup};
@@ -139,7 +144,7 @@ module dfc_exact_formal #(
 
   // Carry them to the result cycle
   always @(posedge clk) begin
-    if (rst) begin
+    if (unit_reset) begin
       any_reg <= '0;
     end else begin
       any_reg <= {any_reg[4:3], any_match};
@@ -189,7 +194,7 @@ module dfc_exact_formal #(
   end
 
   always @(*) begin
-    if (!rst) begin
+    if (!unit_reset) begin
       if (SELECT) begin
         assume (pipe_slots && pipe_lookup && pipe_header && (&pipe_stash_compare));
       end else begin
@@ -203,7 +208,7 @@ module dfc_exact_formal #(
 
   // Tie the harness stages to the unit's stages 5 and 6
   always @(*) begin
-    if (SELECT && !rst) begin
+    if (SELECT && !unit_reset) begin
       ex_inv_stage5 :
       assert ((any_reg[3] == stage5_first() [ACT_W]) &&
               (!any_reg[3] || (first_action_reg[3] == stage5_first() [ACT_W-1:0])));
@@ -215,7 +220,7 @@ module dfc_exact_formal #(
 
   // Hit select properties
   always @(*) begin
-    if (SELECT && !rst) begin
+    if (SELECT && !unit_reset) begin
       ex_hit_visible : assert (ex_hit == any_reg[5]);
       ex_action_first_visible : assert (!ex_hit || (ex_action == first_action_reg[5]));
       ex_duplicate_action :

@@ -49,14 +49,39 @@ module dfc_exact #(
 
   // Response layouts
   localparam BKT_W = `DFC_EXR_BKT1 - `DFC_EXR_BKT0;
-  localparam SEARCH_W = `DFC_EXR_STASH_FREE + STASH;
-  localparam AUX_W = ENTRY_W + 2;
+  localparam SEARCH_W = `DFC_EXR_SEARCH_W;
+  localparam AUX_W = `DFC_EXR_STASH_RD_W;
 
   localparam [31:0] CRC32_POLY = 32'hEDB88320;
   localparam [31:0] CRC32C_POLY = 32'h82F63B78;
 
+  // Reset copies, the unit's own and one for each table's visibility
+  wire       rst_unit;
+  wire [1:0] rst_table;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
+  genvar t;
+  generate
+    for (t = 0; t < 2; t = t + 1) begin : g_rst_table
+      dfc_reset_copy #(
+          .DEPTH(1)
+      ) u_rst_table (
+          .clk    (clk),
+          .rst_in (rst_unit),
+          .rst_out(rst_table[t])
+      );
+    end
+  endgenerate
+
   // Accept the request under the update marker
-  wire op_accept = !rst && upd && upd_valid && upd_target == `DFC_TGT_EXACT &&
+  wire op_accept = !rst_unit && upd && upd_valid && upd_target == `DFC_TGT_EXACT &&
       upd_stage == STAGE_ID;
 
   assign upd_ready = op_accept;
@@ -120,7 +145,7 @@ module dfc_exact #(
   reg [ENTRY_W-KEY_W-1:0] s3_entry_top_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       s3_lookup_reg <= 1'b0;
       s3_op_reg     <= {OPS{1'b0}};
     end else begin
@@ -165,7 +190,7 @@ module dfc_exact #(
   reg  [STASH_INDEX_W-1:0] s4_stash_index_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       s4_lookup_reg     <= 1'b0;
       s4_search_reg     <= 1'b0;
       s4_read_reg       <= 1'b0;
@@ -201,7 +226,7 @@ module dfc_exact #(
       .BUCKETS(EX_BUCKETS)
   ) u_table0 (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_table[0]),
       .read_en        (s3_lookup_reg || op_search || (op_read && !s3_table_reg)),
       .write_en       (op_write && !s3_table_reg),
       .vis_write_en   ((op_write || op_vis) && !s3_table_reg),
@@ -224,7 +249,7 @@ module dfc_exact #(
       .BUCKETS(EX_BUCKETS)
   ) u_table1 (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_table[1]),
       .read_en        (s3_lookup_reg || op_search || (op_read && s3_table_reg)),
       .write_en       (op_write && s3_table_reg),
       .vis_write_en   ((op_write || op_vis) && s3_table_reg),
@@ -250,7 +275,7 @@ module dfc_exact #(
 
   dfc_exact_stash u_stash (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst_unit),
       .key            (s3_key_reg),
       .write_en       (op_stash_write),
       .vis_write_en   (op_stash_write || op_stash_vis),
@@ -300,7 +325,7 @@ module dfc_exact #(
   reg [       ACT_W-1:0] s5_stash_action_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       s5_way_match_reg <= {2 * WAYS{1'b0}};
       s5_stash_hit_reg <= 1'b0;
     end else begin
@@ -338,7 +363,7 @@ module dfc_exact #(
   reg [ACT_W-1:0] s7_action_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       s6_hit_reg    <= 1'b0;
       s6_action_reg <= {ACT_W{1'b0}};
       s7_hit_reg    <= 1'b0;
@@ -383,9 +408,8 @@ module dfc_exact #(
     end else if (s4_read_reg) begin
       rsp_aux_reg <= {{(AUX_W - TABLE_VIS_W) {1'b0}}, s4_table_reg ? table1_vis : table0_vis};
     end else if (s4_stash_read_reg) begin
-      rsp_aux_reg <= {
-        stash_vis[2*s4_stash_index_reg+:2], stash_entries[s4_stash_index_reg*ENTRY_W+:ENTRY_W]
-      };
+      rsp_aux_reg[`DFC_EXR_ENTRY+:ENTRY_W] <= stash_entries[s4_stash_index_reg*ENTRY_W+:ENTRY_W];
+      rsp_aux_reg[`DFC_EXR_ENTRY_VIS+:2]   <= stash_vis[2*s4_stash_index_reg+:2];
     end
   end
 
@@ -398,7 +422,7 @@ module dfc_exact #(
   reg       s7_table_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       s5_rsp_reg <= 3'b000;
       s6_rsp_reg <= 3'b000;
       s7_rsp_reg <= 3'b000;
@@ -421,13 +445,20 @@ module dfc_exact #(
   localparam RSP_STASH = 2;
 
   wire [WORD_W-1:0] read_word = s7_table_reg ? table1_latch : table0_latch;
+  reg [`DFC_UPD_RSP_W-1:0] read_rsp;
+
+  // Place the bucket word and its visibility
+  always @* begin
+    read_rsp = {`DFC_UPD_RSP_W{1'b0}};
+    read_rsp[`DFC_EXR_WORD+:`DFC_EXR_WORD_W] = read_word;
+    read_rsp[`DFC_EXR_WORD_VIS+:TABLE_VIS_W] = rsp_aux_reg[TABLE_VIS_W-1:0];
+  end
 
   assign upd_rsp_valid = |s7_rsp_reg;
   assign upd_rsp_data =
       ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_SEARCH]}} &
        {{(`DFC_UPD_RSP_W - SEARCH_W) {1'b0}}, rsp_aux_reg[SEARCH_W-1:0]}) |
-      ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_READ]}} &
-       {{(`DFC_UPD_RSP_W - WORD_W - TABLE_VIS_W) {1'b0}}, rsp_aux_reg[TABLE_VIS_W-1:0], read_word}) |
+      ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_READ]}} & read_rsp) |
       ({`DFC_UPD_RSP_W{s7_rsp_reg[RSP_STASH]}} &
        {{(`DFC_UPD_RSP_W - AUX_W) {1'b0}}, rsp_aux_reg});
 

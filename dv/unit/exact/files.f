@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ram/dfc_ram_sp.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_crc.v
 rtl/core/dfc_exact_table.v
 rtl/core/dfc_exact_stash.v

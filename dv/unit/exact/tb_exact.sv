@@ -34,8 +34,10 @@ module tb_exact_env #(
   localparam int DATA_W = `DFC_UPD_DATA_W;
   localparam int LAT = `DFC_EX_LAT;
   localparam int INDEX_W = $clog2(EX_BUCKETS);
-  localparam int ADDR_TABLE = 15;
-  localparam int ADDR_WAY = 13;
+  localparam int ADDR_TABLE = `DFC_UPD_EX_TABLE;
+  localparam int ADDR_WAY = `DFC_UPD_EX_WAY;
+  localparam int UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
+  localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
   localparam int LOOKUP_PERCENT = 90;
 
   typedef logic [KEY_W-1:0] key_t;
@@ -127,6 +129,9 @@ module tb_exact_env #(
   int slot_pos;
   bit reset_request;
   bit in_reset;
+  bit [7:0] reset_history;
+  bit unit_reset;
+  bit live;
   bit checking;
   longint check_from;
   int reset_cycles;
@@ -431,7 +436,7 @@ module tb_exact_env #(
     end
 
     // Check the ready rule and follow a transfer
-    expect_ready = !rst && upd && upd_valid && upd_target == `DFC_TGT_EXACT && upd_stage == STAGE;
+    expect_ready = !unit_reset && upd && upd_valid && upd_target == `DFC_TGT_EXACT && upd_stage == STAGE;
     if (upd_ready !== expect_ready) begin
       fail($sformatf("upd_ready %b, expected %b", upd_ready, expect_ready));
     end
@@ -443,27 +448,35 @@ module tb_exact_env #(
     end
     count_history[1] = count_history[0];
 
-    // Reset on request, dropping what is in flight
+    // Reset the port on request. The unit's copy of the reset follows
+    // UNIT_DEPTH cycles later and clears what is in flight, and the inputs
+    // stay idle until the table copies have fallen too, as the units ahead
+    // of it in the stage are cleared just as late.
     if (reset_request && reset_cycles > 0) begin
       rst <= 1'b1;
       in_reset = 1'b1;
-      if (check_from == 0) check_from = cycle + 2;
-      foreach (lookup_queue[i]) if (lookup_queue[i].due > cycle + 1) lookup_queue[i].hit = 1'b0;
-      while (rsp_queue.size() > 0 && rsp_queue[$].due > cycle + 1) void'(rsp_queue.pop_back());
-      model_clear();
       reset_cycles--;
     end else begin
       rst <= 1'b0;
       in_reset = 1'b0;
-      if (reset_request) begin
-        reset_request = 1'b0;
-        slot_pos = restart_pos - 1;
-      end
+    end
+    reset_history = {reset_history[6:0], in_reset};
+    unit_reset = reset_history[UNIT_DEPTH];
+    live = reset_history[GROUP_DEPTH:0] == '0;
+    if (unit_reset) begin
+      if (check_from == 0) check_from = cycle + 2;
+      foreach (lookup_queue[i]) if (lookup_queue[i].due > cycle + 1) lookup_queue[i].hit = 1'b0;
+      while (rsp_queue.size() > 0 && rsp_queue[$].due > cycle + 1) void'(rsp_queue.pop_back());
+      model_clear();
+    end
+    if (reset_request && live) begin
+      reset_request = 1'b0;
+      slot_pos = restart_pos - 1;
     end
 
     // View copy on request, ahead of the header of this cycle
     view_copy <= 1'b0;
-    if (copy_request && !in_reset) begin
+    if (copy_request && live) begin
       view_copy       <= 1'b1;
       view_copy_epoch <= active_epoch;
       model_view_copy(active_epoch);
@@ -477,11 +490,16 @@ module tb_exact_env #(
     l.hit = 1'b0;
     l.action = '0;
     l.key = random_key();
-    if (in_reset) begin
+    if (in_reset && unit_reset) begin
       // Markers stop a few cycles before the end of reset, as the rest of the pipeline is reset too
       header = $urandom_range(1);
       lookup <= header;
       upd    <= !header && reset_cycles >= LAT && $urandom_range(1);
+      epoch  <= $urandom_range(1);
+      key    <= l.key;
+    end else if (!live) begin
+      lookup <= 1'b0;
+      upd    <= 1'b0;
       epoch  <= $urandom_range(1);
       key    <= l.key;
     end else if (slot_pos == `DFC_SLOT_UPD_A || slot_pos == `DFC_SLOT_UPD_B) begin
@@ -908,6 +926,9 @@ module tb_exact_env #(
     check_from      = 0;
     slot_pos        = 0;
     rst             = 1'b1;
+    reset_history   = '1;
+    unit_reset      = 1'b1;
+    live            = 1'b0;
     lookup          = 1'b0;
     upd             = 1'b0;
     epoch           = 1'b0;
@@ -993,22 +1014,23 @@ module tb_exact;
   always @(posedge clk) begin
     cycles++;
     if (cycles > MAX_CYCLES) begin
-      $error("watchdog: no finish after %0d cycles", MAX_CYCLES);
       $display("TEST FAILED");
-      $finish;
+      $fatal(1, "watchdog: no finish after %0d cycles", MAX_CYCLES);
     end
   end
 
   initial begin
-    int failures;
+    int errors;
     wait (done_full === 1'b1 && done_half === 1'b1);
-    failures = errors_full + errors_half + u_full.u_dut.u_checker.failures +
-        u_half.u_dut.u_checker.failures;
-    $display("tb_exact: %0d cycles, %0d testbench errors, %0d assertion failures", cycles,
-             errors_full + errors_half, failures - errors_full - errors_half);
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    errors = errors_full + errors_half;
+    $display("tb_exact: %0d cycles, %0d testbench errors, %0d assertion failures", cycles, errors,
+             dfc_check_pkg::failures);
+    if (errors == 0 && dfc_check_pkg::failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    $display("TEST FAILED");
+    $fatal(1, "tb_exact: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
   end
 
 endmodule
