@@ -5,9 +5,14 @@
 module dfc_update_hop_checker #(
     parameter int REQUEST_W = `DFC_TGT_W + 2 + `DFC_UPD_OP_W + `DFC_UPD_ADDR_W + 2 + 2 +
         `DFC_UPD_MASK_W +
-    `DFC_UPD_DATA_W
+    `DFC_UPD_DATA_W,
+    parameter int RESET_DEPTH = `DFC_RST_UNIT_DEPTH,
+    // Registers from the command slice to the hop inputs: the decoder's order
+    // queue, the sequencer state and the engine's bus request
+    parameter int BUS_OFFSET = 3
 ) (
     input logic                      clk,
+    input logic                      port_rst,
     input logic                      rst,
     input logic                      s_upd_valid,
     input logic                      s_upd_ready,
@@ -25,11 +30,34 @@ module dfc_update_hop_checker #(
 
   int failures = 0;
 
+  // Reset copy no deeper than the bus offset
+  if (RESET_DEPTH > BUS_OFFSET) begin : g_depth_check
+    $error(
+        "hop reset copy of depth %0d is deeper than its bus offset %0d", RESET_DEPTH, BUS_OFFSET
+    );
+  end
+
+  // Reset copy follows the port reset
+  int unsigned cycles_seen = 0;
+
+  always @(posedge clk) begin
+    if (cycles_seen <= RESET_DEPTH) cycles_seen <= cycles_seen + 1;
+  end
+
+  reset_copy :
+  assert property (@(posedge clk) cycles_seen > RESET_DEPTH |-> rst == $past(port_rst, RESET_DEPTH))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: reset copy differs from the port reset %0d cycles before", RESET_DEPTH);
+  end
+
   // Units take only a request that the hop shows
   ready_with_request :
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |-> m_upd_valid)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: unit ready without a request at the hop");
   end
 
@@ -38,6 +66,7 @@ module dfc_update_hop_checker #(
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> s_upd_valid && s_upd_ready)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: accept returned after the engine dropped its request");
   end
 
@@ -47,6 +76,7 @@ module dfc_update_hop_checker #(
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> !m_upd_valid [* 3])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: request shown again after an accept");
   end
 
@@ -65,6 +95,7 @@ module dfc_update_hop_checker #(
   )))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: request or view copy not delayed by one cycle");
   end
 
@@ -78,6 +109,7 @@ module dfc_update_hop_checker #(
   )))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: ready or response not delayed by one cycle");
   end
 
@@ -87,6 +119,7 @@ module dfc_update_hop_checker #(
   assert property (@(posedge clk) disable iff (rst) s_upd_valid && s_upd_ready |=> !s_upd_valid)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: engine request valid right after a transfer");
   end
 
@@ -98,6 +131,7 @@ module dfc_update_hop_checker #(
   ))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: response data not delayed by one cycle");
   end
 
@@ -106,6 +140,7 @@ module dfc_update_hop_checker #(
   assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> s_request == $past(m_request))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: engine transfer differs from the request the unit took");
   end
 
@@ -139,6 +174,7 @@ module dfc_update_hop_checker #(
       m_upd_ready |-> !(taken_any && (taken_request == shown_request)))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: request %0d taken twice", shown_request);
   end
 
@@ -152,7 +188,8 @@ endmodule
 
 bind dfc_update_hop dfc_update_hop_checker u_update_hop_checker (
     .clk(clk),
-    .rst(rst),
+    .port_rst(rst),
+    .rst(rst_copy),
     .s_upd_valid(s_upd_valid),
     .s_upd_ready(s_upd_ready),
     .s_upd_rsp_valid(s_upd_rsp_valid),

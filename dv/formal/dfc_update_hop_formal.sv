@@ -62,6 +62,7 @@ module dfc_update_hop_formal #(
   logic                      any_accept;
   logic [      FIELDS_W-1:0] accepted_fields;
 
+  logic                      unit_rst;
   logic                      first_reg = 1'b1;
   logic                      rst_reg;
   logic                      hold_reg;
@@ -159,13 +160,17 @@ module dfc_update_hop_formal #(
     s_upd_data
   };
 
+  // Everything behind the port runs on the hops' reset copy, as the engine
+  // and the units take copies of the same depth
+  assign unit_rst = g_hop[0].u_hop.rst_copy;
+
   // Start from reset
   always @(posedge clk) first_reg <= 1'b0;
 
   always @(posedge clk) begin
-    rst_reg    <= rst;
+    rst_reg    <= unit_rst;
     hold_reg   <= s_upd_valid && !upd_ready;
-    fire_reg   <= fire && !rst;
+    fire_reg   <= fire && !unit_rst;
     fields_reg <= fields;
   end
 
@@ -173,7 +178,7 @@ module dfc_update_hop_formal #(
   // a request until it sees the ready, drops valid for a cycle after each
   // transfer, and addresses only units that exist.
   always @(*) begin
-    if (first_reg) assume (rst);
+    if (first_reg) assume (rst && g_hop[0].u_hop.rst_copy && g_hop[1].u_hop.rst_copy);
     if (!first_reg && rst_reg) assume (!s_upd_valid);
     if (!first_reg && !rst_reg && hold_reg) assume (s_upd_valid && (fields == fields_reg));
     if (!first_reg && fire_reg) assume (!s_upd_valid);
@@ -193,7 +198,7 @@ module dfc_update_hop_formal #(
       assign marker[unit] = running_reg[unit] ? (phase_reg[unit] == '0) : start[unit];
 
       always @(posedge clk) begin
-        if (rst) begin
+        if (unit_rst) begin
           running_reg[unit] <= 1'b0;
           phase_reg[unit]   <= '0;
         end else if (running_reg[unit] || marker[unit]) begin
@@ -204,7 +209,7 @@ module dfc_update_hop_formal #(
 
       // Take an addressed request on the marker, or in any cycle the unit
       // chooses when markers are left out
-      assign accept[unit] = !rst && bus_valid[HOP] &&
+      assign accept[unit] = !unit_rst && bus_valid[HOP] &&
           (bus_target[HOP] == UNIT_TARGET[unit*`DFC_TGT_W+:`DFC_TGT_W]) &&
           (MARKER ? marker[unit] : willing[unit]);
     end
@@ -217,7 +222,7 @@ module dfc_update_hop_formal #(
 
   // Number the engine's requests, the request each hop shows and the accepts
   always @(posedge clk) begin
-    if (rst) begin
+    if (unit_rst) begin
       engine_seq_reg <= '0;
       shown_seq_reg  <= '0;
       accept_seq_reg <= '0;
@@ -239,7 +244,7 @@ module dfc_update_hop_formal #(
 
   // Bound only the requests that begin once every unit has its markers
   always @(posedge clk) begin
-    if (rst) begin
+    if (unit_rst) begin
       request_reg <= 1'b0;
       timed_reg   <= 1'b0;
     end else begin
@@ -253,7 +258,7 @@ module dfc_update_hop_formal #(
   // Combine the unit responses as the engine should see them, and delay the
   // view copy as the units should see it
   always @(posedge clk) begin
-    if (rst) begin
+    if (unit_rst) begin
       rsp_valid_reg <= 1'b0;
       copy_reg      <= 2'b00;
     end else begin
@@ -265,7 +270,7 @@ module dfc_update_hop_formal #(
 
   // Tie the numbers to the hops' registers so that induction closes
   always @(*) begin
-    if (!rst) begin
+    if (!unit_rst) begin
       hp_inv_shown : assert (engine_seq_reg == shown_seq_reg + SEQ_W'(fire_reg));
       hp_inv_accepted : assert (accept_seq_reg == engine_seq_reg + SEQ_W'(upd_ready));
       hp_inv_one_ready : assert (!(hop_ready[0] && hop_ready[1]));
@@ -273,11 +278,12 @@ module dfc_update_hop_formal #(
       hp_inv_taken0 : assert (!g_hop[0].u_hop.taken_reg || hop_ready[0] || fire_reg);
       hp_inv_taken1 : assert (!g_hop[1].u_hop.taken_reg || hop_ready[1] || fire_reg);
     end
+    hp_inv_copies : assert (g_hop[0].u_hop.rst_copy == g_hop[1].u_hop.rst_copy);
   end
 
   // Each request is taken once, in order, and none is dropped
   always @(*) begin
-    if (!rst) begin
+    if (!unit_rst) begin
       hp_one_accept : assert ((accept & (accept - 1'b1)) == '0);
       hp_accept_in_order : assert (!any_accept || (shown_seq_reg == accept_seq_reg));
       hp_ready_held : assert (!upd_ready || s_upd_valid);
@@ -288,10 +294,10 @@ module dfc_update_hop_formal #(
   // Transfer the contents taken by the unit, return every response and pass
   // the view copy on in step with the requests
   always @(*) begin
-    if (!MARKER && !rst) begin
+    if (!MARKER && !unit_rst) begin
       hp_fire_contents : assert (!fire || (fields == saved_fields_reg));
     end
-    if (!rst_reg && !rst && !first_reg) begin
+    if (!rst_reg && !unit_rst && !first_reg) begin
       hp_response : assert ((upd_rsp_valid == rsp_valid_reg) && (upd_rsp_data == rsp_data_reg));
       hp_copy :
       assert (({g_hop[0].m_view_copy_epoch, g_hop[0].m_view_copy} == copy_reg) &&
@@ -301,7 +307,7 @@ module dfc_update_hop_formal #(
 
   // Every request is taken in time when units take requests only on markers
   always @(*) begin
-    if (MARKER && !rst && s_upd_valid && timed_reg) begin
+    if (MARKER && !unit_rst && s_upd_valid && timed_reg) begin
       hp_wait_bound : assert (age_reg <= AGE_W'(WAIT_MAX));
     end
   end

@@ -37,6 +37,17 @@ module dfc_update_hop (
     input  wire [ `DFC_UPD_RSP_W-1:0] m_upd_rsp_data
 );
 
+  // Reset copy of this hop
+  wire rst_copy;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_reset_copy (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_copy)
+  );
+
   // Request registers
   reg                       valid_reg;
   reg [     `DFC_TGT_W-1:0] target_reg;
@@ -58,7 +69,7 @@ module dfc_update_hop (
 
   // Register the request and the view copy forward
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_copy) begin
       valid_reg      <= 1'b0;
       vis_we_reg     <= 2'b00;
       copy_reg       <= 1'b0;
@@ -85,7 +96,7 @@ module dfc_update_hop (
   // sees the ready a cycle later and drops its valid a cycle after that, so
   // the register would otherwise show the request for two more cycles.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_copy) begin
       taken_reg <= 1'b0;
     end else begin
       taken_reg <= m_upd_ready || (taken_reg && s_upd_valid);
@@ -94,7 +105,7 @@ module dfc_update_hop (
 
   // Register the reply back
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_copy) begin
       ready_reg     <= 1'b0;
       rsp_valid_reg <= 1'b0;
     end else begin
@@ -107,7 +118,9 @@ module dfc_update_hop (
     rsp_data_reg <= m_upd_rsp_data;
   end
 
-  assign m_upd_valid       = valid_reg && !taken_reg;
+  // Show nothing while the copy is high, because the registers still hold
+  // what the engine sent in the first cycle of the port reset
+  assign m_upd_valid       = valid_reg && !taken_reg && !rst_copy;
   assign m_upd_target      = target_reg;
   assign m_upd_stage       = stage_reg;
   assign m_upd_op          = op_reg;
@@ -116,7 +129,7 @@ module dfc_update_hop (
   assign m_upd_vis_val     = vis_val_reg;
   assign m_upd_mask        = mask_reg;
   assign m_upd_data        = data_reg;
-  assign m_view_copy       = copy_reg;
+  assign m_view_copy       = copy_reg && !rst_copy;
   assign m_view_copy_epoch = copy_epoch_reg;
 
   assign s_upd_ready       = ready_reg;
