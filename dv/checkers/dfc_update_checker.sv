@@ -4,10 +4,16 @@
 
 module dfc_update_checker #(
     parameter int CPL_DEPTH   = 4,
-    parameter int CPL_ENTRY_W = `DFC_CPL_W
+    parameter int CPL_ENTRY_W = `DFC_CPL_W,
+    parameter int RESET_DEPTH = `DFC_RST_UNIT_DEPTH,
+    // Registers from the port to the engine: the command slice's output beat
+    parameter int CMD_OFFSET  = 1
 ) (
     input logic                       clk,
     input logic                       rst,
+    input logic                       engine_rst,
+    input logic                       engine_ignored,
+    input logic                       engine_push,
     input logic                       s_cmd_tvalid,
     input logic                       s_cmd_tready,
     input logic [     `DFC_CMD_W-1:0] s_cmd_tdata,
@@ -38,11 +44,54 @@ module dfc_update_checker #(
 
   int failures = 0;
 
+  // Reset copy no deeper than the command offset
+  if (RESET_DEPTH > CMD_OFFSET) begin : g_depth_check
+    $error(
+        "engine reset copy of depth %0d is deeper than its command offset %0d",
+        RESET_DEPTH,
+        CMD_OFFSET
+    );
+  end
+
+  // Reset copy follows the port reset
+  int unsigned cycles_seen = 0;
+
+  always @(posedge clk) begin
+    if (cycles_seen <= RESET_DEPTH) cycles_seen <= cycles_seen + 1;
+  end
+
+  a_reset_copy :
+  assert property (@(posedge clk) cycles_seen > RESET_DEPTH |-> engine_rst == $past(
+      rst, RESET_DEPTH
+  ))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("engine reset copy differs from the port reset %0d cycles before", RESET_DEPTH);
+  end
+
+  // A completion that the front end ignores belongs to a command taken before the reset
+  logic taken_since_reset;
+
+  always @(posedge clk) begin
+    if (rst) taken_since_reset <= 1'b0;
+    else if (s_cmd_tvalid && s_cmd_tready) taken_since_reset <= 1'b1;
+  end
+
+  a_ignored_stale :
+  assert property (@(posedge clk) engine_push && engine_ignored && !rst |-> !taken_since_reset)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("completion of a command taken after the reset ignored");
+  end
+
   // Quiet ports in reset
   a_reset_quiet :
   assert property (@(posedge clk) rst |-> !s_cmd_tready && !m_cpl_tvalid)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("s_cmd ready or m_cpl valid during reset");
   end
 
@@ -56,6 +105,7 @@ module dfc_update_checker #(
   ))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("s_cmd beat changed before it was taken");
   end
 
@@ -66,20 +116,28 @@ module dfc_update_checker #(
   ))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("m_cpl beat changed before it was taken");
   end
 
+  // Only a meter read fills data above bit 191
+  logic [7:0] cpl_opcode;
+
+  assign cpl_opcode = m_cpl_tdata[`DFC_CPL_OPCODE+:8];
+
   a_cpl_zero :
   assert property (@(posedge clk) disable iff (rst)
-      m_cpl_tvalid |-> m_cpl_tdata[`DFC_CPL_W-1:192] == '0)
+      m_cpl_tvalid |-> (m_cpl_tdata[`DFC_CPL_W-1:CPL_ENTRY_W] == '0) &&
+      ((cpl_opcode == `DFC_OP_MTR_READ) || (m_cpl_tdata[CPL_ENTRY_W-1:192] == '0)))
   else begin
     failures++;
-    $error("completion bits 255:192 not zero");
+    dfc_check_pkg::count_failure();
+    $error("completion of opcode %h has data bits set above its layout", cpl_opcode);
   end
 
   // Update request held until taken
   a_upd_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (engine_rst)
       upd_valid && !upd_ready |=> upd_valid && $stable(
       upd_target
   ) && $stable(
@@ -99,6 +157,7 @@ module dfc_update_checker #(
   ))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("update request changed before upd_ready");
   end
 
@@ -116,24 +175,26 @@ module dfc_update_checker #(
           (upd_op == `DFC_UOP_EX_STASH_RD);
       if (upd_op == `DFC_UOP_EX_SEARCH) read_data_used[`DFC_EX_KEY_W-1:0] = '1;
     end else if (upd_target == `DFC_TGT_CNTMTR) begin
-      read_op = (upd_op == `DFC_UOP_CNT_READ);
-      read_data_used[CNT_CLEAR_BIT] = 1'b1;
+      read_op = (upd_op == `DFC_UOP_CNT_READ) || (upd_op == `DFC_UOP_MTR_READ);
+      if (upd_op == `DFC_UOP_CNT_READ) read_data_used[CNT_CLEAR_BIT] = 1'b1;
     end
   end
 
   a_read_no_vis :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (engine_rst)
       upd_valid && read_op |-> upd_vis_we == 2'b00 && upd_vis_val == 2'b00)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("read op %0d of target %0d carries visibility fields", upd_op, upd_target);
   end
 
   a_read_no_data :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (engine_rst)
       upd_valid && read_op |-> upd_mask == '0 && (upd_data & ~read_data_used) == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("read op %0d of target %0d carries a mask or data it does not use", upd_op, upd_target);
   end
 
@@ -178,6 +239,7 @@ module dfc_update_checker #(
   assert property (@(posedge clk) disable iff (rst) cpl_fire |-> order_ok)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("completion out of order or without a command");
   end
 
@@ -192,7 +254,7 @@ module dfc_update_checker #(
       ((upd_target == `DFC_TGT_RESOLVE) && (upd_op == `DFC_UOP_ACT_WRITE));
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (engine_rst) begin
       commit_window <= 1'b0;
     end else if (view_copy) begin
       commit_window <= 1'b0;
@@ -202,16 +264,18 @@ module dfc_update_checker #(
   end
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (rst) commit_window && upd_fire |-> burst_op)
+  assert property (@(posedge clk) disable iff (engine_rst) commit_window && upd_fire |-> burst_op)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("update op other than a burst row or action while a commit is pending");
   end
 
   a_commit_single :
-  assert property (@(posedge clk) disable iff (rst) commit_window |-> !commit_valid)
+  assert property (@(posedge clk) disable iff (engine_rst) commit_window |-> !commit_valid)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("second commit armed before the view copy");
   end
 
@@ -220,6 +284,7 @@ module dfc_update_checker #(
   assert property (@(posedge clk) disable iff (rst) cpl_push |-> !cpl_full)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("completion pushed into a full FIFO");
   end
 
@@ -248,6 +313,7 @@ module dfc_update_checker #(
       !cpl_pop || ((cpl_model_count != 0) && (cpl_head == cpl_model_head)))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("completion FIFO head differs from the oldest completion pushed");
   end
 
@@ -256,6 +322,7 @@ module dfc_update_checker #(
       (cpl_full == (cpl_model_count == CPL_DEPTH)) && (cpl_empty == (cpl_model_count == 0)))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("completion FIFO flags wrong with %0d stored", cpl_model_count);
   end
 
@@ -263,6 +330,7 @@ module dfc_update_checker #(
   assert property (@(posedge clk) disable iff (rst) cpl_count <= CPL_DEPTH)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("completion FIFO holds %0d entries", cpl_count);
   end
 
@@ -270,6 +338,7 @@ module dfc_update_checker #(
   assert property (@(posedge clk) disable iff (rst) cpl_count == cpl_model_count)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("completion FIFO count %0d, expected %0d", cpl_count, cpl_model_count);
   end
 
@@ -279,32 +348,35 @@ bind dfc_update dfc_update_checker #(
     .CPL_DEPTH  (CPL_DEPTH),
     .CPL_ENTRY_W(CPL_ENTRY_W)
 ) u_update_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .s_cmd_tvalid(s_cmd_tvalid),
-    .s_cmd_tready(s_cmd_tready),
-    .s_cmd_tdata (s_cmd_tdata),
-    .s_cmd_tlast (s_cmd_tlast),
-    .m_cpl_tvalid(m_cpl_tvalid),
-    .m_cpl_tready(m_cpl_tready),
-    .m_cpl_tdata (m_cpl_tdata),
-    .commit_valid(commit_valid),
-    .view_copy   (view_copy),
-    .upd_valid   (upd_valid),
-    .upd_ready   (upd_ready),
-    .upd_target  (upd_target),
-    .upd_stage   (upd_stage),
-    .upd_op      (upd_op),
-    .upd_addr    (upd_addr),
-    .upd_vis_we  (upd_vis_we),
-    .upd_vis_val (upd_vis_val),
-    .upd_mask    (upd_mask),
-    .upd_data    (upd_data),
-    .cpl_push    (u_cpl_fifo.push),
-    .cpl_full    (u_cpl_fifo.full),
-    .cpl_pop     (u_cpl_fifo.pop),
-    .cpl_empty   (u_cpl_fifo.empty),
-    .cpl_entry   (u_cpl_fifo.push_data),
-    .cpl_head    (u_cpl_fifo.head_data),
-    .cpl_count   (u_cpl_fifo.count_reg)
+    .clk           (clk),
+    .rst           (rst),
+    .engine_rst    (engine_rst),
+    .engine_ignored(engine_ignored),
+    .engine_push   (cpl_push),
+    .s_cmd_tvalid  (s_cmd_tvalid),
+    .s_cmd_tready  (s_cmd_tready),
+    .s_cmd_tdata   (s_cmd_tdata),
+    .s_cmd_tlast   (s_cmd_tlast),
+    .m_cpl_tvalid  (m_cpl_tvalid),
+    .m_cpl_tready  (m_cpl_tready),
+    .m_cpl_tdata   (m_cpl_tdata),
+    .commit_valid  (commit_valid),
+    .view_copy     (view_copy),
+    .upd_valid     (upd_valid),
+    .upd_ready     (upd_ready),
+    .upd_target    (upd_target),
+    .upd_stage     (upd_stage),
+    .upd_op        (upd_op),
+    .upd_addr      (upd_addr),
+    .upd_vis_we    (upd_vis_we),
+    .upd_vis_val   (upd_vis_val),
+    .upd_mask      (upd_mask),
+    .upd_data      (upd_data),
+    .cpl_push      (u_cpl_fifo.push),
+    .cpl_full      (u_cpl_fifo.full),
+    .cpl_pop       (u_cpl_fifo.pop),
+    .cpl_empty     (u_cpl_fifo.empty),
+    .cpl_entry     (u_cpl_fifo.push_data),
+    .cpl_head      (u_cpl_fifo.head_data),
+    .cpl_count     (u_cpl_fifo.count_reg)
 );

@@ -56,6 +56,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !duplicate)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover lists one bucket twice");
   end
 
@@ -63,6 +64,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !too_deep)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover path longer than eight moves");
   end
 
@@ -71,6 +73,7 @@ module dfc_update_mover_checker #(
       state inside {[S_READ : S_ADVANCE]} |-> count <= NODES && {1'b0, head} < count)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover read past its list of %0d buckets", NODES);
   end
 
@@ -79,6 +82,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) start |-> state == S_IDLE)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover started while busy");
   end
 
@@ -87,6 +91,7 @@ module dfc_update_mover_checker #(
       rsp_valid |-> state == S_READ_WAIT || state == S_SOURCE_WAIT)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("exact response reached the mover in state %0d", state);
   end
 
@@ -94,6 +99,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) state == S_IDLE |-> !req_valid && !done)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("idle mover requests or finishes");
   end
 
@@ -101,6 +107,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) done |=> !done)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover done held for two cycles");
   end
 
@@ -108,6 +115,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) found |-> done)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover found outside done");
   end
 
@@ -117,6 +125,7 @@ module dfc_update_mover_checker #(
       req_valid && req_op == `DFC_UOP_EX_WRITE |-> req_vis_we == 2'b11)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover write without both visibility bits");
   end
 
@@ -127,6 +136,7 @@ module dfc_update_mover_checker #(
   ))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover request dropped or changed before it was taken");
   end
 
@@ -135,6 +145,7 @@ module dfc_update_mover_checker #(
       req_valid |-> req_op == `DFC_UOP_EX_READ || req_op == `DFC_UOP_EX_WRITE)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover op %0d", req_op);
   end
 
@@ -150,6 +161,7 @@ module dfc_update_mover_checker #(
   assert property (@(posedge clk) disable iff (rst) busy_cycles < PROGRESS_CYCLES)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("mover search still running after %0d cycles", PROGRESS_CYCLES);
   end
 

@@ -12,8 +12,8 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-depth4: read_slang -G DEPTH=4 -G WIDTH=192 --top dfc_fifo_formal dfc_fifo.v dfc_fifo_formal.sv
-depth3: read_slang -G DEPTH=3 -G WIDTH=192 --top dfc_fifo_formal dfc_fifo.v dfc_fifo_formal.sv
+depth4: read_slang -G DEPTH=4 -G WIDTH=240 --top dfc_fifo_formal dfc_fifo.v dfc_fifo_formal.sv
+depth3: read_slang -G DEPTH=3 -G WIDTH=240 --top dfc_fifo_formal dfc_fifo.v dfc_fifo_formal.sv
 prep -flatten -top dfc_fifo_formal
 
 [files]

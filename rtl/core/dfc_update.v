@@ -38,7 +38,7 @@ module dfc_update #(
     output wire [    `DFC_UPD_DATA_W-1:0] upd_data,
     input  wire                           upd_ready,
     input  wire                           upd_rsp_valid,
-    // Only the exact and counter responses are read, and they fill the low bits
+    // Only the exact, counter and meter responses are read, and they fill the low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `DFC_UPD_RSP_W-1:0] upd_rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -53,8 +53,9 @@ module dfc_update #(
 );
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
-  localparam CPL_ENTRY_W = 192;
+  localparam CPL_ENTRY_W = `DFC_CPL_MTR_TIME + `DFC_TIME_W;
   localparam CPL_DEPTH = 4;
+  localparam TAIL = `DFC_RST_TAIL;
 
   // Bus owners
   localparam [1:0] OWNER_SEQ = 2'd0;
@@ -156,11 +157,40 @@ module dfc_update #(
   wire [`DFC_UPD_MASK_W-1:0] writer_req_mask;
   wire [`DFC_UPD_DATA_W-1:0] writer_req_data;
 
+  // Reset copy of the engine
+  wire                       engine_rst;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_reset_copy (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(engine_rst)
+  );
+
+  // Ignore the engine during the port reset and its tail. The engine clears a
+  // cycle after the port, so a completion it gives in those cycles belongs to
+  // a command taken before the reset.
+  reg  [TAIL-1:0] tail_reg;
+  wire            engine_ignored;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tail_reg <= {TAIL{1'b1}};
+    end else begin
+      tail_reg <= {1'b0, tail_reg[TAIL-1:1]};
+    end
+  end
+
+  assign engine_ignored = rst || tail_reg[0];
+
   // Command input slice
-  wire                       cmd_tvalid;
-  wire                       cmd_tready;
-  wire [     `DFC_CMD_W-1:0] cmd_tdata;
-  wire                       cmd_tlast;
+  wire                  cmd_tvalid;
+  wire                  cmd_tready;
+  wire [`DFC_CMD_W-1:0] cmd_tdata;
+  wire                  cmd_tlast;
+  wire                  decode_tvalid;
+  wire                  decode_tready;
 
   dfc_axis_slice #(
       .WIDTH(`DFC_CMD_W)
@@ -177,15 +207,18 @@ module dfc_update #(
       .m_tlast (cmd_tlast)
   );
 
+  assign decode_tvalid = cmd_tvalid && !engine_ignored;
+  assign cmd_tready = decode_tready && !engine_ignored;
+
   dfc_update_decode #(
       .DIRECTION (DIRECTION),
       .NUM_STAGES(NUM_STAGES),
       .WC_RULES  (WC_RULES)
   ) u_decode (
       .clk            (clk),
-      .rst            (rst),
-      .s_cmd_tvalid   (cmd_tvalid),
-      .s_cmd_tready   (cmd_tready),
+      .rst            (engine_rst),
+      .s_cmd_tvalid   (decode_tvalid),
+      .s_cmd_tready   (decode_tready),
       .s_cmd_tdata    (cmd_tdata),
       .s_cmd_tlast    (cmd_tlast),
       .head_valid     (head_valid),
@@ -230,7 +263,7 @@ module dfc_update #(
 
   dfc_update_wc_writer u_wc_writer (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (engine_rst),
       .start         (writer_start),
       .start_bank    (writer_bank),
       .start_stage   (writer_stage),
@@ -264,7 +297,7 @@ module dfc_update #(
       .NUM_STAGES(NUM_STAGES)
   ) u_exact (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (engine_rst),
       .start_insert(exact_insert),
       .start_delete(exact_delete),
       .start_move  (exact_move),
@@ -290,10 +323,11 @@ module dfc_update #(
   );
 
   dfc_update_seq #(
-      .L(L)
+      .L          (L),
+      .CPL_ENTRY_W(CPL_ENTRY_W)
   ) u_seq (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (engine_rst),
       .head_valid     (head_valid),
       .head_burst     (head_burst),
       .head_bank      (head_bank),
@@ -340,7 +374,7 @@ module dfc_update #(
       .req_data       (seq_req_data),
       .req_done       (seq_done),
       .rsp_valid      (upd_rsp_valid),
-      .rsp_data       (upd_rsp_data[127:0]),
+      .rsp_data       (upd_rsp_data[`DFC_MTR_RSP_W-1:0]),
       .vq_target      (vq_target),
       .vq_stage       (vq_stage),
       .vq_addr        (vq_addr),
@@ -377,7 +411,7 @@ module dfc_update #(
   assign load = !upd_valid_reg && (seq_req_valid || exact_req_valid || writer_req_valid);
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (engine_rst) begin
       upd_valid_reg   <= 1'b0;
       owner_reg       <= OWNER_SEQ;
       upd_target_reg  <= `DFC_TGT_COMPRESS;
@@ -445,13 +479,17 @@ module dfc_update #(
   assign upd_data = upd_data_reg;
 
   // Completions
+  wire cpl_taken;
+
+  assign cpl_taken = cpl_push && !engine_ignored;
+
   dfc_fifo #(
       .DEPTH(CPL_DEPTH),
       .WIDTH(CPL_ENTRY_W)
   ) u_cpl_fifo (
       .clk      (clk),
       .rst      (rst),
-      .push     (cpl_push),
+      .push     (cpl_taken),
       .push_data(cpl_entry),
       .full     (cpl_full),
       .pop      (m_cpl_tvalid && m_cpl_tready),
@@ -474,17 +512,17 @@ module dfc_update #(
   assign cpl_opcode = cpl_entry[`DFC_CPL_OPCODE+:8];
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (engine_rst) begin
       ev_cmd_done_reg   <= 1'b0;
       ev_cmd_err_reg    <= 7'd0;
       ev_commit_reg     <= 1'b0;
       ev_ex_refused_reg <= 1'b0;
     end else begin
-      ev_cmd_done_reg <= cpl_push;
-      ev_cmd_err_reg    <= {7{cpl_push}} & (7'd1 << (cpl_status[2:0] - 3'd1)) &
+      ev_cmd_done_reg <= cpl_taken;
+      ev_cmd_err_reg    <= {7{cpl_taken}} & (7'd1 << (cpl_status[2:0] - 3'd1)) &
           {7{cpl_status != `DFC_ST_OK}};
-      ev_commit_reg <= cpl_push && (cpl_opcode == `DFC_OP_COMMIT) && (cpl_status == `DFC_ST_OK);
-      ev_ex_refused_reg <= cpl_push && (cpl_status == `DFC_ST_STASH_FULL);
+      ev_commit_reg <= cpl_taken && (cpl_opcode == `DFC_OP_COMMIT) && (cpl_status == `DFC_ST_OK);
+      ev_ex_refused_reg <= cpl_taken && (cpl_status == `DFC_ST_STASH_FULL);
     end
   end
 

@@ -47,6 +47,10 @@ module dfc_update_decode #(
   localparam PROFILE_BITS = 3 * `DFC_CMD_W;
   localparam QUEUE_DEPTH = 4;
 
+  // A meter index of 1,024 or more sets one of the bits between the index and the config flag
+  localparam METER_INDEX_END = `DFC_CMD_MTR_METER + `DFC_UPD_MTR_METER_W;
+  localparam METER_INDEX_TOP = `DFC_CMD_MTR_CONFIG - 1;
+
   // Field widths of the prefix tables
   localparam [7:0] WIDTH_ETYPE = 8'd16;
   localparam [7:0] WIDTH_PROTO = 8'd8;
@@ -195,7 +199,7 @@ module dfc_update_decode #(
     case (beat_opcode)
       `DFC_OP_NOP, `DFC_OP_DEFAULT, `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE,
       `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT,
-      `DFC_OP_CNT_READ:
+      `DFC_OP_CNT_READ, `DFC_OP_MTR_READ:
       beat0_expected = 8'd1;
       `DFC_OP_PROFILE: beat0_expected = 8'd4;
       `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_TABLE:
@@ -262,6 +266,11 @@ module dfc_update_decode #(
         `DFC_OP_WC_SEGSWAP: begin
           if (({1'b0, s_cmd_tdata[68:64]} >= SEGMENT_LIMIT) ||
               ({1'b0, s_cmd_tdata[76:72]} >= SEGMENT_LIMIT)) begin
+            arg_bad = 1'b1;
+          end
+        end
+        `DFC_OP_MTR_READ: begin
+          if (|s_cmd_tdata[METER_INDEX_TOP:METER_INDEX_END]) begin
             arg_bad = 1'b1;
           end
         end

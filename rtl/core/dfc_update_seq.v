@@ -3,7 +3,8 @@
 `include "dfc_defs.vh"
 
 module dfc_update_seq #(
-    parameter L = 60
+    parameter L           = 60,
+    parameter CPL_ENTRY_W = `DFC_CPL_MTR_TIME + `DFC_TIME_W
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -56,7 +57,10 @@ module dfc_update_seq #(
     output reg  [    `DFC_UPD_DATA_W-1:0] req_data,
     input  wire                           req_done,
     input  wire                           rsp_valid,
-    input  wire [                  127:0] rsp_data,
+    // The meter reply has a gap between its flags and its tokens
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `DFC_MTR_RSP_W-1:0] rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [         `DFC_TGT_W-1:0] vq_target,
     output wire [                    1:0] vq_stage,
     output wire [    `DFC_UPD_ADDR_W-1:0] vq_addr,
@@ -70,10 +74,13 @@ module dfc_update_seq #(
     output wire                           view_copy_epoch,
     input  wire                           cpl_full,
     output wire                           cpl_push,
-    output wire [                  191:0] cpl_entry
+    output wire [        CPL_ENTRY_W-1:0] cpl_entry
 );
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
+  localparam DATA_W = CPL_ENTRY_W - `DFC_CPL_DATA;
+  localparam CNT_W = `DFC_UPD_CNT_BYTES + 64;
+  localparam TOKEN_W = `DFC_MTR_TOKEN_W;
   localparam DRAIN_W = 8;
   localparam DRAIN_CYCLES = L - 1;
   localparam [DRAIN_W-1:0] DRAIN_START = DRAIN_CYCLES[DRAIN_W-1:0];
@@ -109,7 +116,7 @@ module dfc_update_seq #(
   reg  [                1:0] stage_reg;
   reg  [                7:0] status_reg;
   reg  [               31:0] info_reg;
-  reg  [              127:0] data_reg;
+  reg  [         DATA_W-1:0] data_reg;
   reg                        burst_reg;
   reg                        bank_reg;
   reg  [                2:0] settle_reg;
@@ -188,13 +195,49 @@ module dfc_update_seq #(
   wire                 entry_shadow;
   wire                 is_lpm;
   wire                 is_write;
+  wire                 is_read;
 
   assign is_lpm = (opcode_reg == `DFC_OP_LPM_WRITE) || (opcode_reg == `DFC_OP_LPM_DELETE);
+  assign is_read = (opcode_reg == `DFC_OP_CNT_READ) || (opcode_reg == `DFC_OP_MTR_READ);
   assign is_write = (opcode_reg == `DFC_OP_LPM_WRITE) || (opcode_reg == `DFC_OP_RNG_WRITE);
   assign entry_onehot = {{(SEG_RULES - 1) {1'b0}}, 1'b1} <<
       (is_lpm ? arg_lpm_entry : {1'b0, arg_rng_entry});
   assign entry_visible = |(entry_onehot & vis_either);
   assign entry_shadow = |(entry_onehot & vis_shadow);
+
+  // Meter read completion, all zero for a meter that is not enabled
+  wire              meter_enable;
+  wire              meter_config;
+  reg  [      31:0] meter_info;
+  reg  [DATA_W-1:0] meter_data;
+
+  assign meter_enable = rsp_data[`DFC_MTR_RSP_ENABLE];
+  assign meter_config = small_beat0[`DFC_CMD_MTR_CONFIG];
+
+  always @* begin
+    meter_info = 32'd0;
+    meter_data = {DATA_W{1'b0}};
+    if (meter_enable) begin
+      meter_info[`DFC_CPL_MTR_ENABLE-`DFC_CPL_INFO] = 1'b1;
+      meter_info[`DFC_CPL_MTR_AWARE-`DFC_CPL_INFO]  = rsp_data[`DFC_MTR_RSP_AWARE];
+      meter_info[`DFC_CPL_MTR_DROP-`DFC_CPL_INFO]   = rsp_data[`DFC_MTR_RSP_DROP];
+      if (meter_config) begin
+        meter_data[`DFC_CPL_MTR_CIR-`DFC_CPL_DATA+:`DFC_MTR_RATE_W] =
+            rsp_data[`DFC_MTR_RSP_CIR+:`DFC_MTR_RATE_W];
+        meter_data[`DFC_CPL_MTR_PIR-`DFC_CPL_DATA+:`DFC_MTR_RATE_W] =
+            rsp_data[`DFC_MTR_RSP_PIR+:`DFC_MTR_RATE_W];
+        meter_data[`DFC_CPL_MTR_CBS-`DFC_CPL_DATA+:`DFC_MTR_BURST_W] =
+            rsp_data[`DFC_MTR_RSP_CBS+:`DFC_MTR_BURST_W];
+        meter_data[`DFC_CPL_MTR_PBS-`DFC_CPL_DATA+:`DFC_MTR_BURST_W] =
+            rsp_data[`DFC_MTR_RSP_PBS+:`DFC_MTR_BURST_W];
+      end else begin
+        meter_data[`DFC_CPL_MTR_TC-`DFC_CPL_DATA+:TOKEN_W] = rsp_data[`DFC_MTR_RSP_TC+:TOKEN_W];
+        meter_data[`DFC_CPL_MTR_TP-`DFC_CPL_DATA+:TOKEN_W] = rsp_data[`DFC_MTR_RSP_TP+:TOKEN_W];
+        meter_data[`DFC_CPL_MTR_TIME-`DFC_CPL_DATA+:`DFC_TIME_W] =
+            rsp_data[`DFC_MTR_RSP_TIME+:`DFC_TIME_W];
+      end
+    end
+  end
 
   // Start the burst behind a pending commit when all its rules are invisible in both epochs.
   // Its rows and actions go out during the drain and its visibility after the view copy.
@@ -223,7 +266,7 @@ module dfc_update_seq #(
       stage_reg          <= 2'd0;
       status_reg         <= `DFC_ST_OK;
       info_reg           <= 32'd0;
-      data_reg           <= 128'd0;
+      data_reg           <= {DATA_W{1'b0}};
       burst_reg          <= 1'b0;
       bank_reg           <= 1'b0;
       drain_reg          <= {DRAIN_W{1'b0}};
@@ -239,7 +282,7 @@ module dfc_update_seq #(
         S_IDLE: begin
           if (head_valid && (early_state_reg == E_IDLE)) begin
             info_reg  <= 32'd0;
-            data_reg  <= 128'd0;
+            data_reg  <= {DATA_W{1'b0}};
             burst_reg <= head_burst;
             bank_reg  <= head_bank;
             if (head_burst) begin
@@ -264,7 +307,7 @@ module dfc_update_seq #(
               end else begin
                 case (small_opcode)
                   `DFC_OP_PROFILE, `DFC_OP_DEFAULT, `DFC_OP_WC_SEGSWAP, `DFC_OP_CNT_READ,
-                  `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_KEY, `DFC_OP_RSS_TABLE:
+                  `DFC_OP_MTR_CONFIG, `DFC_OP_MTR_READ, `DFC_OP_RSS_KEY, `DFC_OP_RSS_TABLE:
                   state_reg <= S_OP;
                   `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE, `DFC_OP_RNG_DELETE,
                   `DFC_OP_WC_DELETE:
@@ -307,13 +350,18 @@ module dfc_update_seq #(
         end
         S_OP: begin
           if (req_done) begin
-            state_reg <= (opcode_reg == `DFC_OP_CNT_READ) ? S_READ : S_COMPLETE;
+            state_reg <= is_read ? S_READ : S_COMPLETE;
           end
         end
         S_READ: begin
           if (rsp_valid) begin
-            data_reg  <= rsp_data;
             state_reg <= S_COMPLETE;
+            if (opcode_reg == `DFC_OP_MTR_READ) begin
+              info_reg <= meter_info;
+              data_reg <= meter_data;
+            end else begin
+              data_reg <= {{(DATA_W - CNT_W) {1'b0}}, rsp_data[CNT_W-1:0]};
+            end
           end
         end
         S_EXACT: begin
@@ -522,6 +570,14 @@ module dfc_update_seq #(
           req_addr[`DFC_UPD_CNT_BANK+:`DFC_UPD_CNT_BANK_W] = small_beat0[65:64];
           req_addr[`DFC_UPD_CNT_INDEX+:`DFC_UPD_CNT_INDEX_W] = small_beat0[83:72];
           req_data[`DFC_UPD_CNT_CLEAR] = small_beat0[88];
+        end
+        `DFC_OP_MTR_READ: begin
+          req_target = `DFC_TGT_CNTMTR;
+          req_op = `DFC_UOP_MTR_READ;
+          req_vis_we = 2'b00;
+          req_vis_val = 2'b00;
+          req_addr[`DFC_UPD_MTR_METER+:`DFC_UPD_MTR_METER_W] =
+              small_beat0[`DFC_CMD_MTR_METER+:`DFC_UPD_MTR_METER_W];
         end
         `DFC_OP_MTR_CONFIG: begin
           req_target = `DFC_TGT_CNTMTR;

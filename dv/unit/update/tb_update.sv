@@ -35,12 +35,23 @@ module tb_update;
   localparam int AT_RESOLVE = `DFC_KB_LAT + `DFC_WC_LAT;
   localparam int AT_POST = AT_STAGE0 + `DFC_STAGE_LAT * NUM_STAGES;
 
+  // The wildcard memory takes its op with the marker one position ahead of
+  // its own, and writes at its marker
+  localparam int WCAM_EARLY = 1;
+
+  // Register hops: compress, one per stage, then the post section
+  localparam int HOPS = NUM_STAGES + 2;
+  localparam int HOP_COMPRESS = 0;
+  localparam int HOP_POST = NUM_STAGES + 1;
+
   // Counter, meter and RSS sizes
   localparam int COUNTERS = 4096;
   localparam int METERS = 1024;
   localparam int CONTEXTS = 64;
   localparam int TABLE_GROUPS = 8;
   localparam int MTR_CFG_W = 131;
+  localparam int TOKEN_W = `DFC_MTR_TOKEN_W;
+  localparam int CPL_DATA_W = `DFC_CPL_MTR_TIME + `DFC_TIME_W - `DFC_CPL_DATA;
 
   typedef logic [`DFC_CMD_W-1:0] beat_t;
   typedef logic [`DFC_ACT_W-1:0] action_t;
@@ -52,8 +63,21 @@ module tb_update;
     logic [7:0]  status;
     logic [15:0] tag;
     logic [31:0] info;
-    logic [127:0] data;
+    logic [CPL_DATA_W-1:0] data;
+    bit meter_time;
   } completion_t;
+
+  // One update op as a unit takes it
+  typedef struct {
+    logic [`DFC_TGT_W-1:0]      target;
+    logic [1:0]                 stage;
+    logic [`DFC_UPD_OP_W-1:0]   op;
+    logic [`DFC_UPD_ADDR_W-1:0] addr;
+    logic [1:0]                 vis_we;
+    logic [1:0]                 vis_val;
+    logic [`DFC_UPD_MASK_W-1:0] mask;
+    logic [`DFC_UPD_DATA_W-1:0] data;
+  } update_op_t;
 
   // Clock, reset and time
   logic clk = 1'b0;
@@ -149,6 +173,68 @@ module tb_update;
       .ev_ex_refused  (ev_ex_refused)
   );
 
+  // Register hops in front of the unit models, placed as in the core
+  logic                       bus_valid       [HOPS];
+  logic [     `DFC_TGT_W-1:0] bus_target      [HOPS];
+  logic [                1:0] bus_stage       [HOPS];
+  logic [  `DFC_UPD_OP_W-1:0] bus_op          [HOPS];
+  logic [`DFC_UPD_ADDR_W-1:0] bus_addr        [HOPS];
+  logic [                1:0] bus_vis_we      [HOPS];
+  logic [                1:0] bus_vis_val     [HOPS];
+  logic [`DFC_UPD_MASK_W-1:0] bus_mask        [HOPS];
+  logic [`DFC_UPD_DATA_W-1:0] bus_data        [HOPS];
+  logic                       bus_copy        [HOPS];
+  logic                       bus_copy_epoch  [HOPS];
+  logic                       unit_ready      [HOPS];
+  logic                       unit_rsp_valid  [HOPS];
+  logic [ `DFC_UPD_RSP_W-1:0] unit_rsp_data   [HOPS];
+  logic [           HOPS-1:0] hop_ready;
+  logic [           HOPS-1:0] hop_rsp_valid;
+  logic [ `DFC_UPD_RSP_W-1:0] hop_rsp_data    [HOPS];
+
+  for (genvar hop = 0; hop < HOPS; hop++) begin : g_hop
+    dfc_update_hop u_hop (
+        .clk              (clk),
+        .rst              (rst),
+        .s_upd_valid      (upd_valid),
+        .s_upd_target     (upd_target),
+        .s_upd_stage      (upd_stage),
+        .s_upd_op         (upd_op),
+        .s_upd_addr       (upd_addr),
+        .s_upd_vis_we     (upd_vis_we),
+        .s_upd_vis_val    (upd_vis_val),
+        .s_upd_mask       (upd_mask),
+        .s_upd_data       (upd_data),
+        .s_view_copy      (view_copy),
+        .s_view_copy_epoch(view_copy_epoch),
+        .s_upd_ready      (hop_ready[hop]),
+        .s_upd_rsp_valid  (hop_rsp_valid[hop]),
+        .s_upd_rsp_data   (hop_rsp_data[hop]),
+        .m_upd_valid      (bus_valid[hop]),
+        .m_upd_target     (bus_target[hop]),
+        .m_upd_stage      (bus_stage[hop]),
+        .m_upd_op         (bus_op[hop]),
+        .m_upd_addr       (bus_addr[hop]),
+        .m_upd_vis_we     (bus_vis_we[hop]),
+        .m_upd_vis_val    (bus_vis_val[hop]),
+        .m_upd_mask       (bus_mask[hop]),
+        .m_upd_data       (bus_data[hop]),
+        .m_view_copy      (bus_copy[hop]),
+        .m_view_copy_epoch(bus_copy_epoch[hop]),
+        .m_upd_ready      (unit_ready[hop]),
+        .m_upd_rsp_valid  (unit_rsp_valid[hop]),
+        .m_upd_rsp_data   (unit_rsp_data[hop])
+    );
+  end
+
+  // Combine the hops' replies for the engine
+  always_comb begin
+    upd_ready = |hop_ready;
+    upd_rsp_valid = |hop_rsp_valid;
+    upd_rsp_data = '0;
+    for (int hop = 0; hop < HOPS; hop++) upd_rsp_data |= hop_rsp_data[hop];
+  end
+
   task automatic fail(string text);
     errors++;
     $error("[%0d] %s", cycle, text);
@@ -180,6 +266,10 @@ module tb_update;
   logic m_active;
   logic [127:0] m_cnt[int];
   logic [MTR_CFG_W-1:0] m_mtr[METERS];
+  logic [TOKEN_W-1:0] m_mtr_tc[METERS];
+  logic [TOKEN_W-1:0] m_mtr_tp[METERS];
+  logic [63:0] m_mtr_time[METERS];
+  longint unsigned meter_read_times[$];
   logic [319:0] m_rss_key[CONTEXTS];
   logic [7:0] m_rss_type[CONTEXTS];
   logic [191:0] m_rss_table[CONTEXTS][TABLE_GROUPS];
@@ -245,7 +335,13 @@ module tb_update;
     m_ex_vis.delete();
     m_active = 1'b0;
     m_cnt.delete();
-    for (int m = 0; m < METERS; m++) m_mtr[m] = '0;
+    for (int m = 0; m < METERS; m++) begin
+      m_mtr[m] = '0;
+      m_mtr_tc[m] = '0;
+      m_mtr_tp[m] = '0;
+      m_mtr_time[m] = '0;
+    end
+    meter_read_times.delete();
     for (int c = 0; c < CONTEXTS; c++) begin
       m_rss_key[c]  = '0;
       m_rss_type[c] = '0;
@@ -350,62 +446,102 @@ module tb_update;
     latch_bucket(stage, 1, b1);
   endtask
 
-  // Exact responses in flight
+  // Responses in flight, each due from its hop's units in a given cycle
   logic [`DFC_UPD_RSP_W-1:0] rsp_q[$];
   int rsp_due_q[$];
+  int rsp_hop_q[$];
 
-  task automatic apply_op();
-    int s = int'(upd_stage);
+  task automatic respond_later(int hop, int due, logic [`DFC_UPD_RSP_W-1:0] rsp);
+    rsp_q.push_back(rsp);
+    rsp_due_q.push_back(due);
+    rsp_hop_q.push_back(hop);
+  endtask
+
+  // Meter unit model. A meter keeps its configuration, full buckets from its
+  // configuration and the time of the cycle before its op reached the unit. A
+  // meter written with enable 0 keeps its other fields and reads back junk
+  // tokens, which the completion must not show.
+  task automatic model_meter_write(int meter, logic [MTR_CFG_W-1:0] config_bits);
+    m_mtr[meter] = config_bits;
+    if (config_bits[`DFC_UPD_MTR_ENABLE]) begin
+      m_mtr_tc[meter] = TOKEN_W'(config_bits[`DFC_UPD_MTR_CBS+:32]) << `DFC_MTR_FRAC_W;
+      m_mtr_tp[meter] = TOKEN_W'(config_bits[`DFC_UPD_MTR_PBS+:32]) << `DFC_MTR_FRAC_W;
+      m_mtr_time[meter] = time_ns - NS_PER_CYCLE;
+    end else begin
+      m_mtr_tc[meter] = {$urandom(), $urandom()};
+      m_mtr_tp[meter] = {$urandom(), $urandom()};
+      m_mtr_time[meter] = {$urandom(), $urandom()};
+    end
+  endtask
+
+  function automatic logic [`DFC_UPD_RSP_W-1:0] model_meter_read(int meter);
+    logic [`DFC_UPD_RSP_W-1:0] rsp = '0;
+    rsp[`DFC_MTR_RSP_CIR+:32] = m_mtr[meter][`DFC_UPD_MTR_CIR+:32];
+    rsp[`DFC_MTR_RSP_PIR+:32] = m_mtr[meter][`DFC_UPD_MTR_PIR+:32];
+    rsp[`DFC_MTR_RSP_CBS+:32] = m_mtr[meter][`DFC_UPD_MTR_CBS+:32];
+    rsp[`DFC_MTR_RSP_PBS+:32] = m_mtr[meter][`DFC_UPD_MTR_PBS+:32];
+    rsp[`DFC_MTR_RSP_AWARE] = m_mtr[meter][`DFC_UPD_MTR_AWARE];
+    rsp[`DFC_MTR_RSP_DROP] = m_mtr[meter][`DFC_UPD_MTR_DROP];
+    rsp[`DFC_MTR_RSP_ENABLE] = m_mtr[meter][`DFC_UPD_MTR_ENABLE];
+    rsp[`DFC_MTR_RSP_TC+:TOKEN_W] = m_mtr_tc[meter];
+    rsp[`DFC_MTR_RSP_TP+:TOKEN_W] = m_mtr_tp[meter];
+    rsp[`DFC_MTR_RSP_TIME+:64] = m_mtr_time[meter];
+    meter_read_times.push_back(m_mtr_time[meter]);
+    return rsp;
+  endfunction
+
+  task automatic apply_op(update_op_t u);
+    int s = int'(u.stage);
     bus_ops++;
-    case (upd_target)
+    case (u.target)
       `DFC_TGT_COMPRESS: begin
-        if ((upd_op == `DFC_UOP_LPM_WRITE) || (upd_op == `DFC_UOP_LPM_VIS)) begin
-          int t = int'(upd_addr[8:5]);
-          int e = int'(upd_addr[4:0]);
+        if ((u.op == `DFC_UOP_LPM_WRITE) || (u.op == `DFC_UOP_LPM_VIS)) begin
+          int t = int'(u.addr[8:5]);
+          int e = int'(u.addr[4:0]);
           if (t >= `DFC_LPM_TABLES) begin
             fail($sformatf("LPM op on table %0d", t));
             return;
           end
-          check_vis_write("LPM op", upd_vis_we, 0);
-          if (upd_op == `DFC_UOP_LPM_WRITE) begin
+          check_vis_write("LPM op", u.vis_we, 0);
+          if (u.op == `DFC_UOP_LPM_WRITE) begin
             if (m_lpm_vis[t][e] != 2'b00)
               fail($sformatf("LPM write into visible entry %0d/%0d", t, e));
-            m_lpm_value[t][e] = upd_data[127:0];
-            m_lpm_plen[t][e]  = upd_data[135:128];
-            m_lpm_class[t][e] = upd_data[143:136];
+            m_lpm_value[t][e] = u.data[127:0];
+            m_lpm_plen[t][e]  = u.data[135:128];
+            m_lpm_class[t][e] = u.data[143:136];
           end
-          for (int i = 0; i < 2; i++) if (upd_vis_we[i]) m_lpm_vis[t][e][i] = upd_vis_val[i];
-        end else if ((upd_op == `DFC_UOP_RNG_WRITE) || (upd_op == `DFC_UOP_RNG_VIS)) begin
-          int f = int'(upd_addr[4]);
-          int e = int'(upd_addr[3:0]);
-          check_vis_write("range op", upd_vis_we, 0);
-          if (upd_op == `DFC_UOP_RNG_WRITE) begin
+          for (int i = 0; i < 2; i++) if (u.vis_we[i]) m_lpm_vis[t][e][i] = u.vis_val[i];
+        end else if ((u.op == `DFC_UOP_RNG_WRITE) || (u.op == `DFC_UOP_RNG_VIS)) begin
+          int f = int'(u.addr[4]);
+          int e = int'(u.addr[3:0]);
+          check_vis_write("range op", u.vis_we, 0);
+          if (u.op == `DFC_UOP_RNG_WRITE) begin
             if (m_rng_vis[f][e] != 2'b00)
               fail($sformatf("range write into visible entry %0d/%0d", f, e));
-            m_rng_low[f][e]   = upd_data[15:0];
-            m_rng_high[f][e]  = upd_data[31:16];
-            m_rng_class[f][e] = upd_data[39:32];
+            m_rng_low[f][e]   = u.data[15:0];
+            m_rng_high[f][e]  = u.data[31:16];
+            m_rng_class[f][e] = u.data[39:32];
           end
-          for (int i = 0; i < 2; i++) if (upd_vis_we[i]) m_rng_vis[f][e][i] = upd_vis_val[i];
+          for (int i = 0; i < 2; i++) if (u.vis_we[i]) m_rng_vis[f][e][i] = u.vis_val[i];
         end else begin
-          fail($sformatf("unknown compress op %0d", upd_op));
+          fail($sformatf("unknown compress op %0d", u.op));
         end
       end
       `DFC_TGT_KEYBUILD: begin
-        if (upd_op != `DFC_UOP_PROF_WRITE) fail("unknown keybuild op");
-        check_vis_write("profile write", upd_vis_we, 0);
+        if (u.op != `DFC_UOP_PROF_WRITE) fail("unknown keybuild op");
+        check_vis_write("profile write", u.vis_we, 0);
         for (int i = 0; i < 2; i++) begin
-          if (upd_vis_we[i]) m_prof[s][upd_addr[3:0]][i] = upd_data[`DFC_PROF_W-1:0];
+          if (u.vis_we[i]) m_prof[s][u.addr[3:0]][i] = u.data[`DFC_PROF_W-1:0];
         end
       end
       `DFC_TGT_WCAM: begin
-        int g = int'(upd_addr[8:4]);
-        if (upd_op == `DFC_UOP_WC_SEGSWAP) begin
-          int a = int'(upd_addr[4:0]);
-          int b = int'(upd_addr[9:5]);
-          check_vis_write("segment swap", upd_vis_we, 0);
+        int g = int'(u.addr[8:4]);
+        if (u.op == `DFC_UOP_WC_SEGSWAP) begin
+          int a = int'(u.addr[4:0]);
+          int b = int'(u.addr[9:5]);
+          check_vis_write("segment swap", u.vis_we, 0);
           for (int i = 0; i < 2; i++) begin
-            if (upd_vis_we[i]) begin
+            if (u.vis_we[i]) begin
               logic [4:0] keep = m_segmap[s][i][a];
               m_segmap[s][i][a] = m_segmap[s][i][b];
               m_segmap[s][i][b] = keep;
@@ -416,49 +552,49 @@ module tb_update;
             fail($sformatf("wcam op on segment %0d", g));
             return;
           end
-          check_vis_write("wcam op", upd_vis_we, 0);
-          if (upd_op == `DFC_UOP_WC_ROW) begin
-            if (|(upd_mask & (m_wc_vis[s][g][0] | m_wc_vis[s][g][1]))) begin
+          check_vis_write("wcam op", u.vis_we, 0);
+          if (u.op == `DFC_UOP_WC_ROW) begin
+            if (|(u.mask & (m_wc_vis[s][g][0] | m_wc_vis[s][g][1]))) begin
               fail($sformatf("row write into visible rules of segment %0d", g));
             end
             for (int k = 0; k < STRIDES; k++) begin
-              m_rows[s][g][k][upd_addr[3:0]] = (m_rows[s][g][k][upd_addr[3:0]] & ~upd_mask) |
-                  (upd_data[64*k+:64] & upd_mask);
+              m_rows[s][g][k][u.addr[3:0]] = (m_rows[s][g][k][u.addr[3:0]] & ~u.mask) |
+                  (u.data[64*k+:64] & u.mask);
             end
-          end else if (upd_op != `DFC_UOP_WC_VIS) begin
+          end else if (u.op != `DFC_UOP_WC_VIS) begin
             fail("unknown wcam op");
           end
-          if ((upd_op == `DFC_UOP_WC_ROW) && (upd_vis_we != 2'b00)) begin
+          if ((u.op == `DFC_UOP_WC_ROW) && (u.vis_we != 2'b00)) begin
             row_vis_cycle[s][g] = cycle;
-            row_vis_mask[s][g]  = upd_mask;
+            row_vis_mask[s][g]  = u.mask;
           end
           for (int i = 0; i < 2; i++) begin
-            if (upd_vis_we[i]) begin
-              m_wc_vis[s][g][i] = upd_vis_val[i] ? (m_wc_vis[s][g][i] | upd_mask) :
-                  (m_wc_vis[s][g][i] & ~upd_mask);
+            if (u.vis_we[i]) begin
+              m_wc_vis[s][g][i] = u.vis_val[i] ? (m_wc_vis[s][g][i] | u.mask) :
+                  (m_wc_vis[s][g][i] & ~u.mask);
             end
           end
         end
       end
       `DFC_TGT_RESOLVE: begin
-        if (upd_op == `DFC_UOP_ACT_WRITE) begin
-          int base = int'(upd_addr[10:0]);
+        if (u.op == `DFC_UOP_ACT_WRITE) begin
+          int base = int'(u.addr[10:0]);
           if (base % 4 != 0) fail("action write not aligned to 4");
           for (int b = 0; b < 4; b++) begin
-            if (upd_mask[b]) begin
+            if (u.mask[b]) begin
               int g = (base + b) / 64;
               bit same_slot = (row_vis_cycle[s][g] == cycle - (AT_RESOLVE - AT_WCAM)) &&
                   row_vis_mask[s][g][(base+b)%64];
               if ((m_wc_vis[s][g][0][(base+b)%64] || m_wc_vis[s][g][1][(base+b)%64]) && !same_slot) begin
                 fail($sformatf("action write into visible rule %0d", base + b));
               end
-              m_act[s][base+b] = upd_data[96*b+:96];
+              m_act[s][base+b] = u.data[96*b+:96];
             end
           end
-        end else if (upd_op == `DFC_UOP_DEF_WRITE) begin
-          check_vis_write("default write", upd_vis_we, 0);
+        end else if (u.op == `DFC_UOP_DEF_WRITE) begin
+          check_vis_write("default write", u.vis_we, 0);
           for (int i = 0; i < 2; i++) begin
-            if (upd_vis_we[i]) m_def[s][upd_addr[3:0]][i] = upd_data[`DFC_ACT_W-1:0];
+            if (u.vis_we[i]) m_def[s][u.addr[3:0]][i] = u.data[`DFC_ACT_W-1:0];
           end
         end else begin
           fail("unknown resolve op");
@@ -466,24 +602,24 @@ module tb_update;
       end
       `DFC_TGT_EXACT: begin
         logic [`DFC_UPD_RSP_W-1:0] rsp;
-        int t = int'(upd_addr[15]);
-        int w = int'(upd_addr[14:13]);
-        int b = int'(upd_addr[9:0]);
-        int e = int'(upd_addr[3:0]);
+        int t = int'(u.addr[15]);
+        int w = int'(u.addr[14:13]);
+        int b = int'(u.addr[9:0]);
+        int e = int'(u.addr[3:0]);
         int p = place_index(s, t, b, w);
         bit respond = 0;
         rsp = '0;
-        case (upd_op)
+        case (u.op)
           `DFC_UOP_EX_SEARCH: begin
-            model_search(s, upd_data[`DFC_EX_KEY_W-1:0], rsp);
+            model_search(s, u.data[`DFC_EX_KEY_W-1:0], rsp);
             respond = 1;
           end
           `DFC_UOP_EX_WRITE: begin
-            bit move = (upd_vis_we == 2'b11);
+            bit move = (u.vis_we == 2'b11);
             if (m_latch[s][t] != b) fail($sformatf("EX_WRITE to bucket %0d not latched", b));
-            if (move) check_move_write(s, p, upd_data[`DFC_EXE_W-1:0], upd_vis_val);
+            if (move) check_move_write(s, p, u.data[`DFC_EXE_W-1:0], u.vis_val);
             else if (model_place_vis(p) != 2'b00) fail("EX_WRITE into a visible way");
-            check_vis_write("EX_WRITE", upd_vis_we, move);
+            check_vis_write("EX_WRITE", u.vis_we, move);
 
             // The whole latched word is written back, with the new entry merged in
             for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
@@ -491,10 +627,10 @@ module tb_update;
                 m_ex[place_index(s, t, b, ww)] = m_latch_word[s][t][ww];
               end
             end
-            m_latch_word[s][t][w] = upd_data[`DFC_EXE_W-1:0];
+            m_latch_word[s][t][w] = u.data[`DFC_EXE_W-1:0];
             m_latch_held[s][t][w] = 1;
-            m_ex[p] = upd_data[`DFC_EXE_W-1:0];
-            m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+            m_ex[p] = u.data[`DFC_EXE_W-1:0];
+            m_ex_vis[p] = (model_place_vis(p) & ~u.vis_we) | (u.vis_val & u.vis_we);
           end
           `DFC_UOP_EX_READ: begin
             for (int ww = 0; ww < `DFC_EX_WAYS; ww++) begin
@@ -509,17 +645,17 @@ module tb_update;
             respond = 1;
           end
           `DFC_UOP_EX_VIS: begin
-            check_vis_write("EX_VIS", upd_vis_we, 0);
-            m_ex_vis[p] = (model_place_vis(p) & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+            check_vis_write("EX_VIS", u.vis_we, 0);
+            m_ex_vis[p] = (model_place_vis(p) & ~u.vis_we) | (u.vis_val & u.vis_we);
           end
           `DFC_UOP_EX_STASH_WR: begin
             if (m_stash_vis[s][e] != 2'b00) fail("EX_STASH_WR into a visible entry");
-            check_vis_write("EX_STASH_WR", upd_vis_we, 0);
-            m_stash[s][e] = upd_data[`DFC_EXE_W-1:0];
-            m_stash_vis[s][e] = (m_stash_vis[s][e] & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+            check_vis_write("EX_STASH_WR", u.vis_we, 0);
+            m_stash[s][e] = u.data[`DFC_EXE_W-1:0];
+            m_stash_vis[s][e] = (m_stash_vis[s][e] & ~u.vis_we) | (u.vis_val & u.vis_we);
           end
           `DFC_UOP_EX_STASH_VIS: begin
-            bit move = (upd_vis_we == 2'b11);
+            bit move = (u.vis_we == 2'b11);
             if (move) begin
               // A move-back clears the stash entry only once the copy is visible in a way
               key_t key = m_stash[s][e][`DFC_EXE_KEY+:`DFC_EX_KEY_W];
@@ -539,54 +675,54 @@ module tb_update;
               end
               if (!found) fail("stash entry cleared before its copy is visible");
             end
-            check_vis_write("EX_STASH_VIS", upd_vis_we, move);
-            m_stash_vis[s][e] = (m_stash_vis[s][e] & ~upd_vis_we) | (upd_vis_val & upd_vis_we);
+            check_vis_write("EX_STASH_VIS", u.vis_we, move);
+            m_stash_vis[s][e] = (m_stash_vis[s][e] & ~u.vis_we) | (u.vis_val & u.vis_we);
           end
           `DFC_UOP_EX_STASH_RD: begin
             rsp[`DFC_EXE_W-1:0] = m_stash[s][e];
             rsp[`DFC_EXE_W+:2] = m_stash_vis[s][e];
             respond = 1;
           end
-          default: fail($sformatf("unexpected exact op %0d", upd_op));
+          default: fail($sformatf("unexpected exact op %0d", u.op));
         endcase
-        if (respond) begin
-          rsp_q.push_back(rsp);
-          rsp_due_q.push_back(cycle + `DFC_EX_LAT - 1);
-        end
+        if (respond) respond_later(1 + s, cycle + `DFC_EX_LAT, rsp);
       end
       `DFC_TGT_CNTMTR: begin
         post_ops++;
         last_post_op_cycle = cycle;
-        if (upd_vis_we != 2'b00) fail("counter or meter op writes visibility");
-        if (upd_op == `DFC_UOP_CNT_READ) begin
-          int index = int'(upd_addr[13:0]);
-          if (upd_addr[15:14] != 2'b00) fail($sformatf("counter read address %h", upd_addr));
+        if (u.vis_we != 2'b00) fail("counter or meter op writes visibility");
+        if (u.op == `DFC_UOP_CNT_READ) begin
+          int index = int'(u.addr[13:0]);
+          if (u.addr[15:14] != 2'b00) fail($sformatf("counter read address %h", u.addr));
           if (!m_cnt.exists(index)) m_cnt[index] = counter_start(index);
-          rsp_q.push_back(`DFC_UPD_RSP_W'(m_cnt[index]));
-          rsp_due_q.push_back(cycle + $urandom_range(8, 4));
-          if (upd_data[0]) m_cnt[index] = '0;
-        end else if (upd_op == `DFC_UOP_MTR_WRITE) begin
-          if (upd_addr[15:10] != '0) fail($sformatf("meter write address %h", upd_addr));
-          m_mtr[upd_addr[9:0]] = upd_data[MTR_CFG_W-1:0];
+          respond_later(HOP_POST, cycle + $urandom_range(8, 4), `DFC_UPD_RSP_W'(m_cnt[index]));
+          if (u.data[0]) m_cnt[index] = '0;
+        end else if (u.op == `DFC_UOP_MTR_WRITE) begin
+          if (u.addr[15:10] != '0) fail($sformatf("meter write address %h", u.addr));
+          model_meter_write(int'(u.addr[9:0]), u.data[MTR_CFG_W-1:0]);
+        end else if (u.op == `DFC_UOP_MTR_READ) begin
+          if (u.addr[15:10] != '0) fail($sformatf("meter read address %h", u.addr));
+          if (u.data != '0) fail("meter read carries data");
+          respond_later(HOP_POST, cycle + $urandom_range(8, 4), model_meter_read(int'(u.addr[9:0])));
         end else begin
-          fail($sformatf("unknown counter and meter op %0d", upd_op));
+          fail($sformatf("unknown counter and meter op %0d", u.op));
         end
       end
       `DFC_TGT_RSS: begin
-        int c = int'(upd_addr[5:0]);
+        int c = int'(u.addr[5:0]);
         post_ops++;
         last_post_op_cycle = cycle;
-        if (upd_vis_we != 2'b00) fail("RSS op writes visibility");
-        if (upd_op == `DFC_UOP_RSS_KEY) begin
-          m_rss_key[c]  = upd_data[319:0];
-          m_rss_type[c] = upd_data[327:320];
-        end else if (upd_op == `DFC_UOP_RSS_TABLE) begin
-          m_rss_table[c][upd_addr[8:6]] = upd_data[191:0];
+        if (u.vis_we != 2'b00) fail("RSS op writes visibility");
+        if (u.op == `DFC_UOP_RSS_KEY) begin
+          m_rss_key[c]  = u.data[319:0];
+          m_rss_type[c] = u.data[327:320];
+        end else if (u.op == `DFC_UOP_RSS_TABLE) begin
+          m_rss_table[c][u.addr[8:6]] = u.data[191:0];
         end else begin
-          fail($sformatf("unknown RSS op %0d", upd_op));
+          fail($sformatf("unknown RSS op %0d", u.op));
         end
       end
-      default: fail($sformatf("update op to target %0d", upd_target));
+      default: fail($sformatf("update op to target %0d", u.target));
     endcase
   endtask
 
@@ -641,26 +777,65 @@ module tb_update;
     return (position == int'(`DFC_SLOT_UPD_A)) || (position == int'(`DFC_SLOT_UPD_B));
   endfunction
 
-  always @(negedge clk) begin
-    int stage_at;
-    bit ready;
-    ready = 0;
-    stage_at = AT_STAGE0 + `DFC_STAGE_LAT * int'(upd_stage);
-    if (!rst && upd_valid && (int'(upd_stage) < NUM_STAGES || upd_target == `DFC_TGT_COMPRESS ||
-                              upd_target == `DFC_TGT_CNTMTR || upd_target == `DFC_TGT_RSS)) begin
-      case (upd_target)
-        `DFC_TGT_COMPRESS: ready = marker_at(AT_COMPRESS);
-        `DFC_TGT_CNTMTR:   ready = marker_at(AT_POST);
-        `DFC_TGT_RSS:      ready = marker_at(AT_POST);
-        `DFC_TGT_KEYBUILD: ready = marker_at(stage_at);
-        `DFC_TGT_EXACT:    ready = marker_at(stage_at + AT_EXACT);
-        `DFC_TGT_WCAM:     ready = marker_at(stage_at + AT_WCAM);
-        `DFC_TGT_RESOLVE:  ready = marker_at(stage_at + AT_RESOLVE);
-        default:           ready = 0;
-      endcase
+  // Offset of the marker with which a unit behind a hop takes an op, or -1
+  // when no unit behind that hop is addressed
+  function automatic int take_offset(int hop, logic [`DFC_TGT_W-1:0] target, int stage);
+    int stage_at = AT_STAGE0 + `DFC_STAGE_LAT * stage;
+    if (hop == HOP_COMPRESS) return (target == `DFC_TGT_COMPRESS) ? AT_COMPRESS : -1;
+    if (hop == HOP_POST) begin
+      return ((target == `DFC_TGT_CNTMTR) || (target == `DFC_TGT_RSS)) ? AT_POST : -1;
     end
-    upd_ready <= ready;
+    if (stage != hop - 1) return -1;
+    case (target)
+      `DFC_TGT_KEYBUILD: return stage_at;
+      `DFC_TGT_EXACT:    return stage_at + AT_EXACT;
+      `DFC_TGT_WCAM:     return stage_at + AT_WCAM - WCAM_EARLY;
+      `DFC_TGT_RESOLVE:  return stage_at + AT_RESOLVE;
+      default:           return -1;
+    endcase
+  endfunction
+
+  // Raise each unit's ready in the cycle its marker meets the op that its
+  // hop shows, and give each response from its hop in the cycle it is due
+  always @(negedge clk) begin
+    bit addressed;
+    int offset;
+    addressed = 0;
+    for (int hop = 0; hop < HOPS; hop++) begin
+      offset = take_offset(hop, bus_target[hop], int'(bus_stage[hop]));
+      unit_ready[hop] <= !rst && bus_valid[hop] && (offset >= 0) && marker_at(offset);
+      unit_rsp_valid[hop] <= 1'b0;
+      unit_rsp_data[hop] <= '0;
+      if (take_offset(hop, upd_target, int'(upd_stage)) >= 0) addressed = 1;
+    end
+    if (!rst && (rsp_due_q.size() != 0) && (rsp_due_q[0] <= cycle)) begin
+      if (rsp_due_q[0] < cycle) fail("response given late by the unit models");
+      unit_rsp_valid[rsp_hop_q[0]] <= 1'b1;
+      unit_rsp_data[rsp_hop_q[0]] <= rsp_q[0];
+      void'(rsp_q.pop_front());
+      void'(rsp_due_q.pop_front());
+      void'(rsp_hop_q.pop_front());
+    end
+    if (!rst && upd_valid && !addressed) begin
+      fail($sformatf("op for target %0d stage %0d, which no unit takes", upd_target, upd_stage));
+    end
   end
+
+  // Ops taken by the units, the wildcard memory's applied at its marker
+  update_op_t wcam_pending_q[$];
+
+  function automatic update_op_t bus_op_of(int hop);
+    update_op_t u;
+    u.target  = bus_target[hop];
+    u.stage   = bus_stage[hop];
+    u.op      = bus_op[hop];
+    u.addr    = bus_addr[hop];
+    u.vis_we  = bus_vis_we[hop];
+    u.vis_val = bus_vis_val[hop];
+    u.mask    = bus_mask[hop];
+    u.data    = bus_data[hop];
+    return u;
+  endfunction
 
   // Ingress commit model
   logic armed;
@@ -671,31 +846,27 @@ module tb_update;
   always @(posedge clk) begin
     if (rst) begin
       vq_vis        <= '0;
-      upd_rsp_valid <= 1'b0;
-      upd_rsp_data  <= '0;
       commit_switch <= 1'b0;
       active_epoch  <= 1'b0;
       armed         <= 1'b0;
       rsp_q.delete();
       rsp_due_q.delete();
+      rsp_hop_q.delete();
+      wcam_pending_q.delete();
       commit_window <= 0;
     end else begin
+      int taken;
+      update_op_t taken_op;
+      taken = 0;
       vq_vis <= model_query(vq_target, int'(vq_stage), int'(vq_addr));
-
-      upd_rsp_valid <= 1'b0;
-      if ((rsp_due_q.size() != 0) && (rsp_due_q[0] <= cycle)) begin
-        upd_rsp_valid <= 1'b1;
-        upd_rsp_data  <= rsp_q.pop_front();
-        void'(rsp_due_q.pop_front());
-      end
 
       if (upd_valid && upd_ready) begin
         if (commit_window && (upd_target == `DFC_TGT_WCAM) && (upd_op == `DFC_UOP_WC_ROW)) begin
           row_writes_in_commit++;
         end
-        apply_op();
       end
 
+      // The engine's view copy pulse, and the copy where the units see it
       if (view_copy) begin
         view_copies++;
         last_view_copy_cycle = cycle;
@@ -705,9 +876,33 @@ module tb_update;
                "view copy %0d cycles after the switch, expected %0d", cycle - switch_cycle, LATENCY
                ));
         end
-        model_view_copy(view_copy_epoch);
         commit_window <= 0;
       end
+      // Only burst rows and actions, which leave visibility alone, may meet the copy
+      if (bus_copy[HOP_COMPRESS]) begin
+        for (int hop = 0; hop < HOPS; hop++) begin
+          if (unit_ready[hop] && !(((bus_target[hop] == `DFC_TGT_WCAM) &&
+                                    (bus_op[hop] == `DFC_UOP_WC_ROW) && (bus_vis_we[hop] == 2'b00)) ||
+                                   ((bus_target[hop] == `DFC_TGT_RESOLVE) &&
+                                    (bus_op[hop] == `DFC_UOP_ACT_WRITE)))) begin
+            fail($sformatf("op %0d of target %0d taken in the cycle the units copy their views",
+                           bus_op[hop], bus_target[hop]));
+          end
+        end
+        model_view_copy(bus_copy_epoch[HOP_COMPRESS]);
+      end
+
+      // Apply the wildcard op taken a cycle ago, then the ops taken now
+      if (wcam_pending_q.size() != 0) apply_op(wcam_pending_q.pop_front());
+      for (int hop = 0; hop < HOPS; hop++) begin
+        if (unit_ready[hop]) begin
+          taken_op = bus_op_of(hop);
+          taken++;
+          if (taken_op.target == `DFC_TGT_WCAM) wcam_pending_q.push_back(taken_op);
+          else apply_op(taken_op);
+        end
+      end
+      if (taken > 1) fail($sformatf("%0d units took an op in one cycle", taken));
 
       commit_switch <= 1'b0;
       if (commit_valid) begin
@@ -841,7 +1036,8 @@ module tb_update;
     known = 1;
     case (b0[7:0])
       `DFC_OP_NOP, `DFC_OP_DEFAULT, `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE, `DFC_OP_RNG_WRITE,
-      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT, `DFC_OP_CNT_READ:
+      `DFC_OP_RNG_DELETE, `DFC_OP_WC_DELETE, `DFC_OP_WC_SEGSWAP, `DFC_OP_COMMIT, `DFC_OP_CNT_READ,
+      `DFC_OP_MTR_READ:
       return 1;
       `DFC_OP_PROFILE: return 4;
       `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE, `DFC_OP_MTR_CONFIG, `DFC_OP_RSS_TABLE: return 2;
@@ -901,6 +1097,7 @@ module tb_update;
       `DFC_OP_MTR_CONFIG: begin
         if (b0[82] && ((beats[1][95:64] == 0) || (beats[1][127:96] == 0))) return 1;
       end
+      `DFC_OP_MTR_READ: if (b0[79:74] != 0) return 1;
       `DFC_OP_RSS_KEY: if (b0[79:76] != 0) return 1;
       `DFC_OP_RSS_TABLE: if (b0[75:72] != 0) return 1;
       default: return 0;
@@ -1023,7 +1220,8 @@ module tb_update;
 
   // Execute one command on the reference and give its completion
   task automatic reference_exec(beat_t beats[$], output logic [7:0] status,
-                                output logic [31:0] info, output logic [127:0] data);
+                                output logic [31:0] info, output logic [CPL_DATA_W-1:0] data,
+                                output bit meter_time);
     beat_t b0 = beats[0];
     logic [7:0] op = b0[7:0];
     int stage = int'(b0[33:32]);
@@ -1033,6 +1231,7 @@ module tb_update;
     status = `DFC_ST_OK;
     info   = '0;
     data   = '0;
+    meter_time = 0;
     want   = expected_beats(b0, known);
     if (!known) begin
       status = `DFC_ST_BAD_OPCODE;
@@ -1200,6 +1399,25 @@ module tb_update;
         if (b0[88]) r_cnt[index] = '0;
       end
       `DFC_OP_MTR_CONFIG: r_mtr[b0[73:64]] = {b0[82:80], beats[1][127:0]};
+      `DFC_OP_MTR_READ: begin
+        logic [MTR_CFG_W-1:0] meter = r_mtr[b0[73:64]];
+        if (meter[130]) begin
+          info[`DFC_CPL_MTR_ENABLE-`DFC_CPL_INFO] = 1'b1;
+          info[`DFC_CPL_MTR_AWARE-`DFC_CPL_INFO] = meter[128];
+          info[`DFC_CPL_MTR_DROP-`DFC_CPL_INFO] = meter[129];
+          if (b0[80]) begin
+            data[`DFC_CPL_MTR_CIR-`DFC_CPL_DATA+:32] = meter[31:0];
+            data[`DFC_CPL_MTR_PIR-`DFC_CPL_DATA+:32] = meter[63:32];
+            data[`DFC_CPL_MTR_CBS-`DFC_CPL_DATA+:32] = meter[95:64];
+            data[`DFC_CPL_MTR_PBS-`DFC_CPL_DATA+:32] = meter[127:96];
+          end else begin
+            // Both buckets stay full with no traffic, and the time comes from the meter model
+            data[`DFC_CPL_MTR_TC-`DFC_CPL_DATA+:TOKEN_W] = TOKEN_W'(meter[95:64]) << 24;
+            data[`DFC_CPL_MTR_TP-`DFC_CPL_DATA+:TOKEN_W] = TOKEN_W'(meter[127:96]) << 24;
+            meter_time = 1;
+          end
+        end
+      end
       `DFC_OP_RSS_KEY: begin
         r_rss_key[b0[69:64]]  = {beats[2][63:0], beats[1]};
         r_rss_type[b0[69:64]] = b0[79:72];
@@ -1261,6 +1479,7 @@ module tb_update;
     if (!rst) begin
       if (m_cpl_tvalid && m_cpl_tready) begin
         completion_t want;
+        longint unsigned meter_time_ns;
         completions++;
         completion_cycles.push_back(cycle);
         if (expected_q.size() == 0) begin
@@ -1268,16 +1487,27 @@ module tb_update;
         end else begin
           want = expected_q.pop_front();
           checks++;
+
+          // A meter read answered by the meter model takes the time it gave
+          if ((want.opcode == `DFC_OP_MTR_READ) && (want.status == `DFC_ST_OK)) begin
+            if (meter_read_times.size() == 0) begin
+              fail("meter read completed without a read at the meter");
+            end else begin
+              meter_time_ns = meter_read_times.pop_front();
+              if (want.meter_time) want.data[`DFC_CPL_MTR_TIME-`DFC_CPL_DATA+:64] = meter_time_ns;
+            end
+          end
           if ((m_cpl_tdata[7:0] !== want.opcode) || (m_cpl_tdata[15:8] !== want.status) ||
               (m_cpl_tdata[31:16] !== want.tag) || (m_cpl_tdata[63:32] !== want.info) ||
-              (m_cpl_tdata[191:64] !== want.data) || (m_cpl_tdata[255:192] !== '0)) begin
+              (m_cpl_tdata[64+:CPL_DATA_W] !== want.data) ||
+              (m_cpl_tdata[`DFC_CPL_W-1:64+CPL_DATA_W] !== '0)) begin
             fail($sformatf(
                  "completion op %h status %0d tag %0d info %h data %h, expected op %h status %0d tag %0d info %h data %h",
                  m_cpl_tdata[7:0],
                  m_cpl_tdata[15:8],
                  m_cpl_tdata[31:16],
                  m_cpl_tdata[63:32],
-                 m_cpl_tdata[191:64],
+                 m_cpl_tdata[`DFC_CPL_W-1:64],
                  want.opcode,
                  want.status,
                  want.tag,
@@ -1298,13 +1528,15 @@ module tb_update;
   task automatic send(beat_t beats[$], output logic [7:0] status);
     completion_t want;
     logic [31:0] info;
-    logic [127:0] data;
-    reference_exec(beats, status, info, data);
+    logic [CPL_DATA_W-1:0] data;
+    bit meter_time;
+    reference_exec(beats, status, info, data, meter_time);
     want.opcode = beats[0][7:0];
     want.status = status;
     want.tag = beats[0][31:16];
     want.info = info;
     want.data = data;
+    want.meter_time = meter_time;
     expected_q.push_back(want);
     expected_done++;
     if (status != `DFC_ST_OK) expected_err[status-1]++;
@@ -1603,6 +1835,13 @@ module tb_update;
     b0[82] = enable;
     b1[127:0] = rates;
     beats = {b0, b1};
+  endfunction
+
+  function automatic void cmd_mtr_read(ref beat_t beats[$], input int meter, input bit read_config);
+    beat_t b0 = header(`DFC_OP_MTR_READ, 1, $urandom_range(3));
+    b0[`DFC_CMD_MTR_METER+:10] = 10'(meter);
+    b0[`DFC_CMD_MTR_CONFIG] = read_config;
+    beats = {b0};
   endfunction
 
   function automatic logic [127:0] random_rates();
@@ -2222,6 +2461,35 @@ module tb_update;
     cmd_mtr_config(beats, 6, 0, 0, 1, random_rates());
     void'(beats.pop_back());
     expect_status(beats, `DFC_ST_BAD_BEATS, "meter with tlast early");
+    cmd_mtr_config(beats, 7, 1, 1, 0, random_rates());
+    expect_status(beats, `DFC_ST_OK, "disabled meter with rates");
+
+    // Meter reads of the configuration and of the buckets
+    for (int read_config = 0; read_config < 2; read_config++) begin
+      cmd_mtr_read(beats, 0, read_config);
+      expect_status(beats, `DFC_ST_OK, "meter 0 read");
+      cmd_mtr_read(beats, METERS - 1, read_config);
+      expect_status(beats, `DFC_ST_OK, "last meter read");
+      cmd_mtr_read(beats, 7, read_config);
+      expect_status(beats, `DFC_ST_OK, "disabled meter read");
+      cmd_mtr_read(beats, 100, read_config);
+      expect_status(beats, `DFC_ST_OK, "unconfigured meter read");
+    end
+    cmd_mtr_read(beats, 0, 1);
+    beats[0][`DFC_CMD_MTR_METER+10] = 1'b1;
+    expect_status(beats, `DFC_ST_BAD_ARG, "meter read of index 1024");
+    cmd_mtr_read(beats, 3, 0);
+    beats[0][`DFC_CMD_MTR_CONFIG-1] = 1'b1;
+    expect_status(beats, `DFC_ST_BAD_ARG, "meter read of an index above 1024");
+    cmd_mtr_read(beats, 0, 0);
+    beats[0][15:8] = 8'd2;
+    expect_status(beats, `DFC_ST_BAD_BEATS, "meter read with a wrong count");
+    cmd_mtr_read(beats, 0, 1);
+    beats.push_back('1);
+    expect_status(beats, `DFC_ST_BAD_BEATS, "meter read with tlast late");
+    cmd_mtr_read(beats, METERS - 1, 1);
+    beats[0][255:81] = '1;
+    expect_status(beats, `DFC_ST_OK, "meter read with reserved bits set");
 
     // RSS keys, hash types and indirection entries
     cmd_rss_key(beats, 0, 8'h0f, random_key());
@@ -2255,10 +2523,13 @@ module tb_update;
     expect_status(beats, `DFC_ST_OK, "counter read behind a commit");
     cmd_rss_table(beats, 4, 32, random_queues());
     expect_status(beats, `DFC_ST_OK, "RSS entries behind a commit");
+    cmd_mtr_read(beats, METERS - 1, 0);
+    expect_status(beats, `DFC_ST_OK, "meter read behind a commit");
     drain();
     checks++;
-    if (post_ops != ops_before + 2) begin
-      fail($sformatf("%0d counter and RSS ops behind the commit, expected 2", post_ops - ops_before));
+    if (post_ops != ops_before + 3) begin
+      fail($sformatf("%0d counter, meter and RSS ops behind the commit, expected 3",
+                     post_ops - ops_before));
     end else if (last_post_op_cycle <= last_view_copy_cycle) begin
       fail("an op behind a commit reached the bus before the view copy");
     end
@@ -2276,7 +2547,7 @@ module tb_update;
     for (int i = 0; i < commands; i++) begin
       int stage = $urandom_range(NUM_STAGES - 1);
       case ($urandom_range(
-          18
+          19
       ))
         0: cmd_nop(beats);
         1: cmd_profile(beats, stage, $urandom_range(15), random_profile());
@@ -2312,6 +2583,10 @@ module tb_update;
         end
         16: cmd_rss_key(beats, $urandom_range(7), 8'($urandom_range(31)), random_key());
         17: cmd_rss_table(beats, $urandom_range(7), $urandom_range(127), random_queues());
+        19: begin
+          cmd_mtr_read(beats, $urandom_range(7), $urandom_range(1));
+          if ($urandom_range(7) == 0) beats[0][74+$urandom_range(5)] = 1'b1;
+        end
         default: begin
           cmd_burst(beats, stage, $urandom_range(3), $urandom_range(63), $urandom_range(3, 1));
           if ($urandom_range(1)) beats[0][15:8] = beats[0][15:8] + 8'd2;
@@ -2364,10 +2639,27 @@ module tb_update;
     checks++;
     if (completions != seen) fail("completion given after reset");
 
+    // A reset of one cycle with the completion FIFO full, so that the engine
+    // gives a completion in the cycle after the reset, before its copy clears it
+    stall_percent = 100;
+    for (int i = 0; i < 6; i++) begin
+      cmd_nop(beats);
+      expect_status(beats, `DFC_ST_OK, "NOP before a short reset");
+    end
+    repeat (200) @(posedge clk);
+    seen = completions;
+    apply_reset(0);
+    stall_percent = 0;
+    repeat (50) @(posedge clk);
+    checks++;
+    if (completions != seen) fail("completion given after a reset of one cycle");
+    compare_events("reset of one cycle");
+
     // A command presented in the first cycle after reset
     apply_reset(3, 1);
     drain();
     compare_tables("after resets");
+    compare_events("after resets");
     gap_percent   = 10;
     stall_percent = 20;
   endtask
@@ -2407,10 +2699,10 @@ module tb_update;
 
     // Keys crowded into 16 buckets per table, with deletes and commits between them, so
     // that paths grow long, entries visible in one epoch move, and the stash fills. Add
-    // rounds past the sixth, up to ten, while fewer than 20 inserts have used the mover,
+    // rounds past the sixth, up to sixteen, while fewer than 20 inserts have used the mover,
     // because the count depends on the random keys that the simulator draws.
     round = 0;
-    while ((round < 6) || ((round < 10) && (mover_paths - paths_before < 20))) begin
+    while ((round < 6) || ((round < 16) && (mover_paths - paths_before < 20))) begin
       for (int i = 0; i < 40; i++) begin
         key = key_for(100 + $urandom_range(15), 200 + $urandom_range(15));
         keys.push_back(key);
@@ -2444,7 +2736,6 @@ module tb_update;
   initial begin
     $display("tb_update: %s instance, %0d stages, L = %0d",
              DIRECTION == 0 ? "receive" : "transmit", NUM_STAGES, LATENCY);
-    upd_ready = 1'b0;
     s_cmd_tvalid = 1'b0;
     s_cmd_tdata = '0;
     s_cmd_tlast = 1'b0;
@@ -2485,12 +2776,14 @@ module tb_update;
 
     $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors",
              cycle, checks, completions, bus_ops, view_copies, errors);
-    checker_failures = u_dut.u_update_checker.failures +
-        u_dut.u_exact.u_mover.u_mover_checker.failures;
+    checker_failures = dfc_check_pkg::failures;
     $display("[%0d] %0d assertion failures in the checkers", cycle, checker_failures);
-    if (errors == 0 && checker_failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    if (errors == 0 && checker_failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    $display("TEST FAILED");
+    $fatal(1, "tb_update: %0d errors, %0d checker failures", errors, checker_failures);
   end
 
   // Watchdog
@@ -2498,7 +2791,7 @@ module tb_update;
     #(WATCHDOG_CYCLES * 2);
     $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
     $display("TEST FAILED");
-    $finish;
+    $fatal(1, "tb_update: watchdog");
   end
 
 endmodule
