@@ -3,6 +3,7 @@
 -G NUM_STAGES=4
 -G WC_RULES=1024
 -G EX_BUCKETS=1024
+rtl/core/dfc_reset_copy.v
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
 rtl/core/dfc_keybuild.v

@@ -3,6 +3,7 @@
 -G NUM_STAGES=1
 -G WC_RULES=512
 -G EX_BUCKETS=512
+rtl/core/dfc_reset_copy.v
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
 rtl/core/dfc_keybuild.v
