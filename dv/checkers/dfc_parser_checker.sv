@@ -2,8 +2,13 @@
 
 `include "dfc_defs.vh"
 
-module dfc_parser_checker (
+module dfc_parser_checker #(
+    parameter int RESET_DEPTH   = `DFC_RST_UNIT_DEPTH,
+    // Registers from the ingress: its issue register
+    parameter int LOOKUP_OFFSET = `DFC_ING_LAT
+) (
     input logic                   clk,
+    input logic                   rst_port,
     input logic                   rst,
     input logic                   in_valid,
     input logic                   in_upd,
@@ -77,205 +82,274 @@ module dfc_parser_checker (
     end
   end
 
-  // Inputs
-  input_not_both :
-  assert property (@(posedge clk) disable iff (rst) !(in_valid && in_upd))
+  // Bound the reset copy by the offset
+  if (RESET_DEPTH > LOOKUP_OFFSET) begin : g_deeper_than_lookup
+    $error("%m: reset copy depth %0d above the lookup offset %0d", RESET_DEPTH, LOOKUP_OFFSET);
+  end
+
+  // Count the first cycles, before the copy has seen the port reset
+  int cycles_run = 0;
+
+  always_ff @(posedge clk) begin
+    if (cycles_run <= RESET_DEPTH) cycles_run <= cycles_run + 1;
+  end
+
+  // Hold the checks until the unit copy has cleared the unit once, because
+  // the copy starts from an unknown value
+  logic cleared = 1'b0;
+  logic checks_off;
+
+  always_ff @(posedge clk) begin
+    if (rst) cleared <= 1'b1;
+  end
+
+  assign checks_off = rst || !cleared;
+
+  // Reset copy
+  reset_copy_delay :
+  assert property (@(posedge clk) cycles_run > RESET_DEPTH |-> rst == $past(rst_port, RESET_DEPTH))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+  end
+
+  // The unit copy still clears the steps in the first cycle after the port
+  // reset, so a header or marker there would be lost. The ingress issue
+  // register is cleared by the port reset and keeps that cycle empty.
+  input_idle_after_reset :
+  assert property (@(posedge clk) cycles_run > RESET_DEPTH && rst && !rst_port |->
+      !in_valid && !in_upd)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: valid %0b or upd %0b in the first cycle after the port reset", in_valid, in_upd);
+  end
+
+  // Inputs
+  input_not_both :
+  assert property (@(posedge clk) disable iff (checks_off) !(in_valid && in_upd))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: valid and upd together at the input");
   end
 
   input_meta_known :
-  assert property (@(posedge clk) disable iff (rst) in_valid |-> !$isunknown(in_meta))
+  assert property (@(posedge clk) disable iff (checks_off) in_valid |-> !$isunknown(in_meta))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: input meta has X bits");
   end
 
   input_window_size :
-  assert property (@(posedge clk) disable iff (rst) in_valid |-> in_window <= `DFC_WIN_BYTES)
+  assert property (@(posedge clk) disable iff (checks_off) in_valid |-> in_window <= `DFC_WIN_BYTES)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: captured byte count %0d past the window", in_window);
   end
 
   // Fixed latency
   valid_latency :
-  assert property (@(posedge clk) disable iff (rst) out_valid == valid_line[LAT-1])
+  assert property (@(posedge clk) disable iff (checks_off) out_valid == valid_line[LAT-1])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: out_valid is not in_valid delayed by %0d cycles", LAT);
   end
 
   upd_latency :
-  assert property (@(posedge clk) disable iff (rst) out_upd == upd_line[LAT-1])
+  assert property (@(posedge clk) disable iff (checks_off) out_upd == upd_line[LAT-1])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: out_upd is not in_upd delayed by %0d cycles", LAT);
   end
 
   meta_passes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> out_meta[`DFC_META_LEN-1:0] == meta_line[LAT-1])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: meta fields changed on the way through");
   end
 
   // Outputs known
   hv_known :
-  assert property (@(posedge clk) disable iff (rst) out_valid |-> !$isunknown(out_hv))
+  assert property (@(posedge clk) disable iff (checks_off) out_valid |-> !$isunknown(out_hv))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: header vector has X bits");
   end
 
   meta_known :
-  assert property (@(posedge clk) disable iff (rst) out_valid |-> !$isunknown(out_meta))
+  assert property (@(posedge clk) disable iff (checks_off) out_valid |-> !$isunknown(out_meta))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: output meta has X bits");
   end
 
   // Length and flags agree with meta
   frame_length_matches :
-  assert property (@(posedge clk) disable iff (rst) out_valid |-> frame_length == 16'(out_length))
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_valid |-> frame_length == 16'(out_length))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: frame length %0d differs from meta length %0d", frame_length, out_length);
   end
 
   ended_length :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && out_ended |-> out_length == LEN_W'(out_window) && !out_estimated)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: an ended frame is not given its captured length");
   end
 
   estimate_value :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && out_estimated |-> out_length == LEN_W'(`DFC_WIN_BYTES))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: an estimated length is not the window size");
   end
 
   len_est_flag :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> pflags[`DFC_PF_LEN_EST] == out_estimated)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: len_est flag differs from meta");
   end
 
   frame_err_flag :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> pflags[`DFC_PF_FRAME_ERR] == out_meta[`DFC_META_FRAME_ERR])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: frame_err flag differs from meta");
   end
 
   // Tunnel fields
   tunnel_type_matches_flag :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> pflags[`DFC_PF_TUNNEL] == (tunnel_type != `DFC_TUN_NONE))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: tunnel flag and tunnel type %0d disagree", tunnel_type);
   end
 
   tunnel_type_known :
-  assert property (@(posedge clk) disable iff (rst) out_valid |-> tunnel_type <= `DFC_TUN_GTPU)
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_valid |-> tunnel_type <= `DFC_TUN_GTPU)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: unknown tunnel type %0d", tunnel_type);
   end
 
   no_tunnel_no_inner :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && !pflags[`DFC_PF_TUNNEL] |-> inner_block == '0 && tunnel_id == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: inner or tunnel fields set without a tunnel");
   end
 
   // Layer flags nest
   inner_needs_tunnel :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && (pflags[`DFC_PF_INNER_L2] || pflags[`DFC_PF_INNER_L3]) |->
           pflags[`DFC_PF_TUNNEL])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: inner layer flag without a tunnel");
   end
 
   inner_l4_needs_l3 :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && pflags[`DFC_PF_INNER_L4] |-> pflags[`DFC_PF_INNER_L3])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: inner L4 flag without inner L3");
   end
 
   outer_l4_needs_l3 :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && pflags[`DFC_PF_OUTER_L4] |-> pflags[`DFC_PF_OUTER_L3])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: outer L4 flag without outer L3");
   end
 
   tunnel_needs_outer_l3 :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && pflags[`DFC_PF_TUNNEL] |-> pflags[`DFC_PF_OUTER_L3])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: tunnel without an outer L3 header");
   end
 
   l4_type_known :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> out_hv[HV_OUTER_L4TYPE+:8] <= `DFC_L4_OTHER &&
           out_hv[HV_INNER_L4TYPE+:8] <= `DFC_L4_OTHER)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: unknown L4 type");
   end
 
   // Unused bytes stay clear
   spare_bytes_clear :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid |-> tunnel_pad == '0 && tail_pad == '0 && pflags[15:9] == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: spare header vector bits are not 0");
   end
 
   // Coverage
   cover_parse_error :
-  cover property (@(posedge clk) disable iff (rst) out_valid && pflags[`DFC_PF_PARSE_ERR]);
+  cover property (@(posedge clk) disable iff (checks_off) out_valid && pflags[`DFC_PF_PARSE_ERR]);
 
   cover_length_estimated :
-  cover property (@(posedge clk) disable iff (rst) out_valid && out_estimated);
+  cover property (@(posedge clk) disable iff (checks_off) out_valid && out_estimated);
 
   cover_inner_l4 :
-  cover property (@(posedge clk) disable iff (rst) out_valid && pflags[`DFC_PF_INNER_L4]);
+  cover property (@(posedge clk) disable iff (checks_off) out_valid && pflags[`DFC_PF_INNER_L4]);
 
   cover_upd_passes :
-  cover property (@(posedge clk) disable iff (rst) out_upd);
+  cover property (@(posedge clk) disable iff (checks_off) out_upd);
 
   for (genvar t = 1; t <= 4; t++) begin : g_tunnel_cover
     cover_tunnel :
-    cover property (@(posedge clk) disable iff (rst) out_valid && tunnel_type == t);
+    cover property (@(posedge clk) disable iff (checks_off) out_valid && tunnel_type == t);
   end
 
 endmodule
 
 bind dfc_parser dfc_parser_checker u_parser_checker (
     .clk      (clk),
-    .rst      (rst),
+    .rst_port (rst),
+    .rst      (rst_unit),
     .in_valid (in_valid),
     .in_upd   (in_upd),
     .in_meta  (in_meta),

@@ -154,6 +154,17 @@ module dfc_parser (
     hv_start[HV_FRAME_ERR] = in_meta[`DFC_META_FRAME_ERR];
   end
 
+  // Register the unit's reset copy
+  wire rst_unit;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
   // Outer layers
   dfc_parse_l2 #(
       .BLOCK   (`DFC_HV_OUTER),
@@ -161,7 +172,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_outer_l2 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (in_valid),
       .s_upd   (in_upd),
       .s_data  (window),
@@ -186,7 +197,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_outer_ip (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (outer_l2_valid),
       .s_upd   (outer_l2_upd),
       .s_data  (outer_l2_data),
@@ -210,7 +221,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_outer_ext1 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (outer_ip_valid),
       .s_upd   (outer_ip_upd),
       .s_data  (outer_ip_data),
@@ -234,7 +245,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_outer_ext2 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (outer_ext1_valid),
       .s_upd   (outer_ext1_upd),
       .s_data  (outer_ext1_data),
@@ -259,7 +270,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_outer_l4 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (outer_ext2_valid),
       .s_upd   (outer_ext2_upd),
       .s_data  (outer_ext2_data),
@@ -283,7 +294,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_tunnel (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_unit),
       .vxlan_port   (vxlan_port),
       .geneve_port  (geneve_port),
       .gtpu_port    (gtpu_port),
@@ -311,7 +322,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_tunnel_ext (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_unit),
       .s_valid      (tunnel_valid),
       .s_upd        (tunnel_upd),
       .s_data       (tunnel_data),
@@ -339,7 +350,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_inner_l2 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (tunnel_ext_valid),
       .s_upd   (tunnel_ext_upd),
       .s_data  (tunnel_ext_data),
@@ -364,7 +375,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_inner_ip (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (inner_l2_valid),
       .s_upd   (inner_l2_upd),
       .s_data  (inner_l2_data),
@@ -388,7 +399,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_inner_ext1 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (inner_ip_valid),
       .s_upd   (inner_ip_upd),
       .s_data  (inner_ip_data),
@@ -412,7 +423,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_inner_ext2 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (inner_ext1_valid),
       .s_upd   (inner_ext1_upd),
       .s_data  (inner_ext1_data),
@@ -437,7 +448,7 @@ module dfc_parser (
       .OFFSET_W(OFFSET_W)
   ) u_inner_l4 (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_unit),
       .s_valid (inner_ext2_valid),
       .s_upd   (inner_ext2_upd),
       .s_data  (inner_ext2_data),

@@ -2,6 +2,7 @@
 -y rtl/core
 -y rtl/ram
 +libext+.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_parser.v
 rtl/core/dfc_parse_l2.v
 rtl/core/dfc_parse_ip.v

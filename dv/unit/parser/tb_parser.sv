@@ -5,6 +5,7 @@
 module tb_parser;
 
   localparam int LATENCY = `DFC_PARSE_LAT;
+  localparam int RESET_DEPTH = `DFC_RST_UNIT_DEPTH;
   localparam int MAX_FRAMES = 1024;
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int FIELD_COUNT = 2 * 20 + 4;
@@ -72,7 +73,7 @@ module tb_parser;
   int    checked;
   int    updates_checked;
   int    cycle;
-  bit    reset_seen;
+  bit    [RESET_DEPTH:0] reset_history;
 
   task automatic add_field(inout int index, input string name, input int offset, input int size);
     field_name[index]   = name;
@@ -127,9 +128,8 @@ module tb_parser;
     int    estimated;
     file = $fopen(path, "r");
     if (file == 0) begin
-      $error("cannot open %s", path);
       $display("TEST FAILED");
-      $finish;
+      $fatal(1, "cannot open %s", path);
     end
     void'($fscanf(file, "%d %d %d %d\n", count, file_ports[0], file_ports[1], file_ports[2]));
     frame_count = 0;
@@ -263,14 +263,14 @@ module tb_parser;
     #0.5;
     cycle++;
 
-    // Reset clears everything still in the pipeline
-    if (reset_seen) begin
+    // The unit's reset copy clears everything still in the pipeline
+    if (reset_history[RESET_DEPTH]) begin
       foreach (in_flight[i]) begin
         in_flight[i].valid = 1'b0;
         in_flight[i].upd   = 1'b0;
       end
     end
-    reset_seen = reset;
+    reset_history = {reset_history[RESET_DEPTH-1:0], reset};
     check_output();
 
     rst        = reset;
@@ -295,6 +295,12 @@ module tb_parser;
     in_flight.push_back(slot);
   endtask
 
+  // Keep the cycles after a reset empty, as the ingress issue register does,
+  // because the unit's reset copy still clears the pipeline then
+  task automatic idle_after_reset();
+    repeat (RESET_DEPTH) drive(-2);
+  endtask
+
   // Every frame once, mixed with gaps and update markers
   task automatic run_frames(input string label);
     int next = 0;
@@ -315,6 +321,7 @@ module tb_parser;
     for (int i = 0; i < LATENCY / 2; i++) drive($urandom_range(frame_count - 1));
     drive(-2, 1'b1);
     drive(-1, 1'b1);
+    idle_after_reset();
     for (int i = 0; i < 3 * LATENCY; i++)
       drive($urandom_range(1) ? $urandom_range(frame_count - 1) : -1);
     repeat (LATENCY + 2) drive(-2);
@@ -325,9 +332,8 @@ module tb_parser;
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
     $display("TEST FAILED");
-    $finish;
+    $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
   end
 
   initial begin
@@ -336,12 +342,11 @@ module tb_parser;
     checked         = 0;
     updates_checked = 0;
     cycle           = 0;
-    reset_seen      = 1'b0;
+    reset_history   = '0;
     build_field_table();
     if (!$value$plusargs("build_dir=%s", build_dir)) begin
-      $error("no +build_dir given");
       $display("TEST FAILED");
-      $finish;
+      $fatal(1, "no +build_dir given");
     end
 
     // Reset with the register defaults and noise on the inputs
@@ -351,6 +356,7 @@ module tb_parser;
     gtpu_port   = file_ports[2][15:0];
     rst         = 1'b1;
     repeat (4) drive($urandom_range(1) ? -1 : 0, 1'b1);
+    idle_after_reset();
 
     // Register defaults
     run_frames("default ports");
@@ -365,10 +371,15 @@ module tb_parser;
 
     $display("tb_parser: %0d headers and %0d update markers checked, %0d errors", checked,
              updates_checked, errors);
-    $display("tb_parser: %0d assertion failures in the checker", u_dut.u_parser_checker.failures);
-    if (errors == 0 && u_dut.u_parser_checker.failures == 0 && checked > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    $display("tb_parser: %0d assertion failures in the parser checker, %0d in all checkers",
+             u_dut.u_parser_checker.failures, dfc_check_pkg::failures);
+    if (errors == 0 && dfc_check_pkg::failures == 0 && checked > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_parser: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
+    end
   end
 
 endmodule
