@@ -2,8 +2,16 @@
 
 `include "dfc_defs.vh"
 
-module dfc_compress_checker (
+module dfc_compress_checker #(
+    parameter int RESET_DEPTH   = `DFC_RST_UNIT_DEPTH,
+    // Registers from the ingress: its issue register and the parser steps
+    parameter int LOOKUP_OFFSET = `DFC_ING_LAT + `DFC_PARSE_LAT,
+    // Registers from the command slice: decode queue, sequencer state, bus
+    // register and the compress hop
+    parameter int UPDATE_OFFSET = 4
+) (
     input logic clk,
+    input logic rst_port,
     input logic rst,
 
     input logic                   in_valid,
@@ -44,7 +52,18 @@ module dfc_compress_checker (
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  // Hold the checks until the unit copy has cleared the unit once, because
+  // the copy starts from an unknown value
+  logic cleared = 1'b0;
+  logic checks_off;
+
+  always_ff @(posedge clk) begin
+    if (rst) cleared <= 1'b1;
+  end
+
+  assign checks_off = rst || !cleared;
+
+  default disable iff (checks_off);
 
   // Entry addressed by the carried request
   logic [    3:0] req_table;
@@ -107,11 +126,40 @@ module dfc_compress_checker (
     out_cls[`DFC_CLS_W-1:8*USED_CLS_BYTES]
   };
 
+  // Bound the reset copy by both offsets
+  if (RESET_DEPTH > LOOKUP_OFFSET) begin : g_deeper_than_lookup
+    $error("%m: reset copy depth %0d above the lookup offset %0d", RESET_DEPTH, LOOKUP_OFFSET);
+  end
+
+  if (RESET_DEPTH > UPDATE_OFFSET) begin : g_deeper_than_update
+    $error("%m: reset copy depth %0d above the update offset %0d", RESET_DEPTH, UPDATE_OFFSET);
+  end
+
+  // Count the first cycles, before the copy has seen the port reset
+  int   cycles_run = 0;
+  logic copy_known;
+
+  always_ff @(posedge clk) begin
+    if (cycles_run <= RESET_DEPTH) cycles_run <= cycles_run + 1;
+  end
+
+  assign copy_known = cycles_run > RESET_DEPTH;
+
+  // Reset copy
+  reset_copy_delay :
+  assert property (disable iff (1'b0) copy_known |-> rst == $past(rst_port, RESET_DEPTH))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+  end
+
   // Slot markers
   valid_upd_exclusive :
   assert property (!(in_valid && in_upd))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: valid and upd set together at the input");
   end
 
@@ -120,6 +168,7 @@ module dfc_compress_checker (
   assert property (upd_ready == (upd_valid && upd_target == `DFC_TGT_COMPRESS && in_upd))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: upd_ready %0b with valid %0b target %0d marker %0b", upd_ready, upd_valid,
            upd_target, in_upd);
   end
@@ -128,6 +177,7 @@ module dfc_compress_checker (
   assert property (req_valid == ready_last)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: request not carried one cycle behind the handshake");
   end
 
@@ -135,6 +185,7 @@ module dfc_compress_checker (
   assert property (!upd_rsp_valid && upd_rsp_data == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: response driven by a unit without read ops");
   end
 
@@ -143,6 +194,7 @@ module dfc_compress_checker (
   assert property (out_valid == valid_history[LAT-1] && out_upd == upd_history[LAT-1])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: valid or upd not delayed by %0d cycles", LAT);
   end
 
@@ -150,6 +202,7 @@ module dfc_compress_checker (
   assert property (out_valid |-> out_hv == $past(in_hv, LAT) && out_meta == $past(in_meta, LAT))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: header or metadata changed on the way through");
   end
 
@@ -157,6 +210,7 @@ module dfc_compress_checker (
   assert property (out_valid |-> !class_overflow)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: class code wider than its table");
   end
 
@@ -165,6 +219,7 @@ module dfc_compress_checker (
   assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> lpm_vis == '0 && rng_vis == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: an entry is visible right after reset");
   end
 
@@ -172,6 +227,7 @@ module dfc_compress_checker (
   assert property (req_lpm_write |-> req_lpm_bits == 2'b00)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: LPM write into table %0d entry %0d visible as %b", req_table, req_lpm_entry,
            req_lpm_bits);
   end
@@ -180,6 +236,7 @@ module dfc_compress_checker (
   assert property (req_rng_write |-> req_rng_bits == 2'b00)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: range write into field %0d entry %0d visible as %b", req_field, req_rng_entry,
            req_rng_bits);
   end
@@ -188,6 +245,7 @@ module dfc_compress_checker (
   assert property (settled && !vis_change_last |-> $stable(lpm_vis) && $stable(rng_vis))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: visibility changed without a request or view copy");
   end
 
@@ -196,6 +254,7 @@ module dfc_compress_checker (
     assert property (view_copy && !req_any_vis |=> lpm_vis[2*e] == lpm_vis[2*e+1])
     else begin
       failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: LPM visibility of slot %0d differs after a view copy", e);
     end
   end
@@ -205,6 +264,7 @@ module dfc_compress_checker (
     assert property (view_copy && !req_any_vis |=> rng_vis[2*e] == rng_vis[2*e+1])
     else begin
       failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: range visibility of slot %0d differs after a view copy", e);
     end
   end
@@ -214,6 +274,7 @@ module dfc_compress_checker (
   assert property (settled && !vq_target_last |-> vq_vis == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: visibility query answered for another target");
   end
 
@@ -225,7 +286,8 @@ endmodule
 
 bind dfc_compress dfc_compress_checker u_compress_checker (
     .clk            (clk),
-    .rst            (rst),
+    .rst_port       (rst),
+    .rst            (rst_unit),
     .in_valid       (in_valid),
     .in_upd         (in_upd),
     .in_hv          (in_hv),

@@ -144,6 +144,17 @@ module dfc_compress (
   genvar b;
   genvar t;
 
+  // Register the unit's reset copy
+  wire rst_unit;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
   // Reverse byte order
   for (b = 0; b < HV_BYTES; b = b + 1) begin : g_hv_net
     assign hv_net[8*(HV_BYTES-1-b)+:8] = in_hv[8*b+:8];
@@ -222,7 +233,7 @@ module dfc_compress (
   assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       req_valid_reg <= 1'b0;
     end else begin
       req_valid_reg <= upd_ready;
@@ -261,7 +272,7 @@ module dfc_compress (
         .CLASS_W(CLASS_W)
     ) u_table (
         .clk            (clk),
-        .rst            (rst),
+        .rst            (rst_unit),
         .field          (lpm_field[FIELD_W*t+:WIDTH]),
         .field_valid    (lpm_field_valid[t]),
         .epoch          (epoch),
@@ -291,7 +302,7 @@ module dfc_compress (
         .CLASS_W(`DFC_CLSW_RNG)
     ) u_table (
         .clk            (clk),
-        .rst            (rst),
+        .rst            (rst_unit),
         .field          ((t == 0) ? sport : dport),
         .epoch          (epoch),
         .class_code     (class_code),
@@ -335,7 +346,7 @@ module dfc_compress (
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       vq_vis_reg <= 128'd0;
     end else begin
       vq_vis_reg <= vq_vis_next;
@@ -346,7 +357,7 @@ module dfc_compress (
 
   // Carry the header beside the tables
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       valid_pipe_reg <= {LAT{1'b0}};
       upd_pipe_reg   <= {LAT{1'b0}};
     end else begin

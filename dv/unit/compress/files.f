@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_lpm_table.v
 rtl/core/dfc_range_table.v
 rtl/core/dfc_compress.v

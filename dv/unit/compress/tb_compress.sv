@@ -5,6 +5,7 @@
 module tb_compress;
 
   localparam int LAT = `DFC_CMP_LAT;
+  localparam int RESET_DEPTH = `DFC_RST_UNIT_DEPTH;
   localparam int TABLES = `DFC_LPM_TABLES;
   localparam int ENTRIES = `DFC_LPM_ENTRIES;
   localparam int FIELDS = `DFC_RNG_FIELDS;
@@ -588,7 +589,7 @@ module tb_compress;
       upd_valid = 1'b0;
       view_copy = 1'b0;
       in_hv     = random_hv();
-      if (i > 0 && (out_valid !== 1'b0 || out_upd !== 1'b0)) begin
+      if (i > RESET_DEPTH && (out_valid !== 1'b0 || out_upd !== 1'b0)) begin
         $error("cycle %0d: output slot valid during reset", cycle);
         errors++;
       end
@@ -600,6 +601,12 @@ module tb_compress;
     idle.valid = 1'b0;
     idle.upd   = 1'b0;
     for (int i = 0; i < LAT; i++) expected.push_back(idle);
+  endtask
+
+  // Keep the cycles after a reset empty, as the parser's output does, because
+  // the unit's reset copy still clears the pipeline then
+  task automatic idle_after_reset();
+    for (int i = 0; i < RESET_DEPTH; i++) step(1'b0, 1'b0, 1'b0);
   endtask
 
   // Random traffic with update slots every few cycles
@@ -624,9 +631,8 @@ module tb_compress;
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
     $display("TEST FAILED");
-    $finish;
+    $fatal(1, "watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
   end
 
   initial begin
@@ -654,6 +660,7 @@ module tb_compress;
 
     $display("reset from random state");
     apply_reset(4);
+    idle_after_reset();
 
     $display("empty tables give class 0");
     run_traffic(200, 90);
@@ -669,8 +676,9 @@ module tb_compress;
                headers_checked, requests_done, queries_checked, errors);
     end
 
-    $display("reset in mid-traffic, then a marker and a header right after");
+    $display("reset in mid-traffic, then a marker and a header as soon as they can come");
     apply_reset(3);
+    idle_after_reset();
     step(1'b1, 1'b0, 1'b1);
     step(1'b0, 1'b1, 1'b0);
     run_traffic(2000, 85);
@@ -693,13 +701,17 @@ module tb_compress;
       end
     end
 
-    failures = u_dut.u_compress_checker.failures;
+    failures = dfc_check_pkg::failures;
     $display(
         "%0d headers, %0d updates, %0d view copies, %0d queries, %0d errors, %0d assertion failures",
         headers_checked, requests_done, view_copies, queries_checked, errors, failures);
-    if (errors == 0 && failures == 0 && headers_checked > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    if (errors == 0 && failures == 0 && headers_checked > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_compress: %0d errors, %0d assertion failures", errors, failures);
+    end
   end
 
 endmodule
