@@ -28,6 +28,7 @@ module dfc_ram_checker #(
   assert property (@(posedge clk) started && read_en |-> !$isunknown(read_addr))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: read address is X");
   end
 
@@ -35,6 +36,7 @@ module dfc_ram_checker #(
   assert property (@(posedge clk) started && write_en |-> !$isunknown(write_addr))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: write address is X");
   end
 
@@ -42,6 +44,7 @@ module dfc_ram_checker #(
   assert property (@(posedge clk) started && read_en && !$isunknown(read_addr) |-> read_addr < DEPTH)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: read address %0d past depth %0d at %0t", read_addr, DEPTH, $time);
   end
 
@@ -49,6 +52,7 @@ module dfc_ram_checker #(
   assert property (@(posedge clk) started && write_en && !$isunknown(write_addr) |-> write_addr < DEPTH)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: write address %0d past depth %0d", write_addr, DEPTH);
   end
 
@@ -58,6 +62,7 @@ module dfc_ram_checker #(
     assert property (@(posedge clk) started && write_en |-> &write_mask)
     else begin
       failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: partial write mask on a macro-mapped RAM");
     end
   end
@@ -68,6 +73,7 @@ module dfc_ram_checker #(
     assert property (@(posedge clk) started |-> !(read_en && write_en && read_addr == write_addr))
     else begin
       failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: read and write of address %0d in one cycle", read_addr);
     end
   end

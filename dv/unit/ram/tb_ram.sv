@@ -472,9 +472,8 @@ module tb_ram;
       @(posedge clk);
       cycles++;
       if (cycles > WATCHDOG_CYCLES) begin
-        $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
         $display("TEST FAILED");
-        $finish;
+        $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
       end
     end
   end
@@ -500,10 +499,15 @@ module tb_ram;
       failures += tp_failures[i];
     end
     $display("tb_ram: %0d reads checked, %0d errors, %0d cycles", reads, errors, cycles);
-    $display("tb_ram: %0d assertion failures in the checkers", failures);
-    if (errors == 0 && failures == 0 && reads > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    $display("tb_ram: %0d assertion failures in the wrapper checkers, %0d in all checkers",
+             failures, dfc_check_pkg::failures);
+    if (errors == 0 && failures == 0 && dfc_check_pkg::failures == 0 && reads > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_ram: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
+    end
   end
 
 endmodule
