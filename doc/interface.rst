@@ -297,8 +297,8 @@ Bits     Field   Meaning
 15:8     status  0 OK, or an error code below
 31:16    tag     the command's tag
 63:32    info    by command
-191:64   data    by command
-255:192  zero
+239:64   data    by command
+255:240  zero
 =======  ======  =====================================================
 
 ======  ===========  ==============================================================
@@ -349,6 +349,7 @@ Opcode   Name         Beats  Arguments (beat 0 unless said)
 0x61     MTR_CONFIG   2      meter [73:64], aware [80], drop red [81], enable [82];
                              beat 1 holds CIR [31:0], PIR [63:32], CBS [95:64],
                              PBS [127:96]
+0x62     MTR_READ     1      meter [73:64], config [80]
 0x70     RSS_KEY      3      context [69:64], hash type [79:72]; beats 1 and 2 hold
                              the 40-byte key, first key byte at beat 1 [7:0]
 0x71     RSS_TABLE    2      context [69:64], first entry [78:72] (a multiple of 16);
@@ -437,6 +438,30 @@ MTR_CONFIG
   unit, which is after the command is taken and before its completion. With
   ``enable`` 0 the meter is unconfigured and gives color none. BAD_ARG if a
   burst size is 0 while enabled.
+
+MTR_READ
+  Returns one meter. BAD_ARG if any of bits 79:74 is set, which is a meter
+  index of 1,024 or more. With ``config`` 1 the completion holds the meter's
+  configuration, and with ``config`` 0 its buckets and its time. Tokens are
+  bytes with 24 fraction bits. A meter that is not enabled, including one
+  never configured, reads as all zeros. The read runs in an update slot in the
+  same way as CNT_READ, so it sees every header and every frame-end charge
+  ordered before that slot and none ordered after it.
+
+  =======  ======  ==========================================
+  Bits     Config  Field
+  =======  ======  ==========================================
+  32       any     enable
+  33       any     aware
+  34       any     drop red
+  95:64    1       CIR
+  127:96   1       PIR
+  159:128  1       CBS
+  191:160  1       PBS
+  119:64   0       committed tokens (56 bits)
+  175:120  0       peak tokens (56 bits)
+  239:176  0       the meter's time in ns
+  =======  ======  ==========================================
 
 RSS_KEY, RSS_TABLE
   Set a context's Toeplitz key, hash type (bit 0 IPv4 addresses, bit 1 IPv6

@@ -291,14 +291,15 @@ Weaknesses
   only touches the edge of a pin. The grid has not been checked for opens or
   IR drop at the macros.
 
-* The unit models of the ``update`` testbench still raise ``upd_ready`` in the
-  cycle their marker reaches the unit, as the bus did before the register
-  hops. ``dfc_update`` keeps its valid and ready protocol and did not change,
-  so the test still holds, but only the ``core`` unit test and the top-level
-  tests run the engine against the registered ready, which comes one cycle
-  after the accept. With the models moved to the registered timing, every
-  check passed but seed 2 drew 18 inserts through the mover where the test
-  asks for at least 20, so the models were left as they were.
+* The unit models of the ``update`` testbench sit behind real register hops
+  and take each op at its marker, but they apply it in the cycle they take
+  it, not when the marker reaches their RAM. Only the wildcard model applies
+  its op a cycle later, at its own marker. The meter model sees no headers,
+  so meter reads are checked with full buckets and the time of the last
+  configuration only. The mover check runs up to 16 rounds of crowded
+  inserts until 20 inserts have gone through the mover. Seed 2 of the
+  receive size needs seven rounds and reaches exactly 20, as seed 3 does in
+  six.
 * A request whose unit's marker comes less than four cycles after the
   previous transfer waits for that unit's next marker, 16 cycles later,
   because the next request reaches the hops four cycles after an accept.

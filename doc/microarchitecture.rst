@@ -166,6 +166,21 @@ the update bus master, the visibility query master and the statistic pulses
 ``ev_cmd_done``, ``ev_cmd_err[6:0]`` (one bit per error status 1 to 7),
 ``ev_commit`` and ``ev_ex_refused``.
 
+The command input slice and the completion FIFO (four entries of 240 bits)
+form the front end and run on the port reset. The decoder, the sequencer,
+the exact sequencer with its mover, the burst writer, the bus request
+register and the statistic pulses run on a registered copy of it
+(``dfc_reset_copy`` of depth ``DFC_RST_UNIT_DEPTH``), so the engine clears
+one cycle after the port. While ``rst`` is high and for ``DFC_RST_TAIL``
+cycles after it falls, the front end gives the decoder no beat and drops any
+completion that the engine pushes, and the statistic pulses follow the
+completions that the FIFO takes. A completion pushed in those cycles belongs
+to a command taken before the reset, because a beat taken in the first cycle
+after the reset waits in the slice until the tail has passed. The update
+checker asserts that the copy follows the port reset, that its depth is at
+most the one register of the slice, and that no dropped completion belongs
+to a command taken since the reset.
+
 dfc_regs
 ~~~~~~~~
 
@@ -303,8 +318,9 @@ stage) and the ``upd`` marker is at its input. The wildcard memory is the
 exception and takes its request one cycle ahead of its marker (see Register
 hops). Responses are 0 from units not addressed. A response comes when the
 marker leaves the unit. Write ops have no response. Read ops
-(EX_SEARCH, EX_READ, EX_STASH_RD and CNT_READ) carry zero visibility fields
-and mask, and no data other than the search key and the clear bit. A write
+(EX_SEARCH, EX_READ, EX_STASH_RD, CNT_READ and MTR_READ) carry zero
+visibility fields and mask, and no data other than the search key and the
+clear bit. A write
 and the visibility change of the same op take effect together, between the
 header ahead of the update slot and the header behind it.
 
@@ -342,6 +358,8 @@ cntmtr       CNT_READ        bank [13:12], index [11:0]  clear [0]; response: pa
 cntmtr       MTR_WRITE       meter [9:0]                 CIR [31:0], PIR [63:32], CBS [95:64],
                                                          PBS [127:96], aware [128], drop red
                                                          [129], enable [130]
+cntmtr       MTR_READ        meter [9:0]                 response: the whole meter as
+                                                         ``DFC_MTR_RSP_*``
 rss          RSS_KEY         context [5:0]               key [319:0] (key byte 0 at [7:0]),
                                                          hash type [327:320]
 rss          RSS_TABLE       context [5:0], group of 16  16 queues of 12 bits at [191:0]
@@ -360,6 +378,14 @@ macro has registered update pins. ``dfc_core`` has one hop for
 ``upd_rsp_valid`` and ``upd_rsp_data`` on their way back. ``dfc_core`` ORs the
 registered readies and responses of the hops into the engine's ``upd_ready``,
 ``upd_rsp_valid`` and ``upd_rsp_data``.
+
+Each hop registers its own copy of the port reset (``dfc_reset_copy`` of
+depth ``DFC_RST_UNIT_DEPTH``) and shows the units no request and no view
+copy while that copy is high, because its registers may still hold what the
+engine sent in the first cycle of the port reset. The hop checker asserts
+the copy and that its depth is at most the three registers between the
+command slice and the hop (the decoder's order queue, the sequencer state
+and the bus request register).
 
 Take a unit that accepts a request in cycle *a*. The engine has held the
 request since cycle *a* - 1 or earlier. The table gives the cycles that
@@ -420,7 +446,9 @@ the target units both use these names.
 The counter, meter and RSS ops do not use ``upd_vis_we`` or ``upd_stage``.
 The engine issues them in command order and does not hold them for a commit
 other than by that order. A CNT_READ completes with the response in
-completion data [191:64].
+completion data [191:64]. An MTR_READ takes the fields of the meter reply
+that its ``config`` bit selects into the completion (``DFC_CPL_MTR_*``), and
+zeros for a meter whose reply has ``enable`` clear.
 
 An EX_WRITE must follow an EX_SEARCH or EX_READ that latched the same bucket,
 with no other exact op on that table in between. The unit checks this with an

@@ -29,11 +29,15 @@ wcam        Full-size random rule sets, 64-rule bursts over 16 update slots
 exact       Random inserts and deletes through the update bus, lookups on
             every slot, duplicates during moves, stash fill and refusal,
             delete, commit and retry, epochs, and bucket indices against zlib.
-update      Behavioural table models at the real slot offsets: every command
-            and every error status, back-pressure, bursts during a commit wait,
-            stash full then delete, commit and retry, reset in mid-command and
-            a command in the first cycle after reset, at the receive and the
-            transmit sizes (``update+TB_TRANSMIT``).
+update      Behavioural table models behind the real register hops at the real
+            slot offsets: every command and every error status, meter reads
+            of both kinds against a meter model, back-pressure, bursts during
+            a commit wait, stash full then delete, commit and retry, at least
+            20 inserts through the mover, reset in mid-command, a reset of one
+            cycle with the completion FIFO full and a command in the first
+            cycle after reset, at the receive and the transmit sizes
+            (``update+TB_TRANSMIT``). The verdict includes every bound
+            checker.
 cntmtr      Counters and meters against a model: every header on one counter
             and one meter, A, B, A patterns, reads with and without clear, the
             slow committed bucket and the clock step cases.
@@ -309,7 +313,7 @@ leave within 12 cycles of its push. Order and contents are checked in
 ``any_pop`` only, because paced slots are one case of free ones, so the
 ``slot_pace`` proof does not carry the stored headers. The completion FIFO is
 proved at the size that the update engine instantiates (task ``depth4``, 4
-entries of 192 bits) and at a depth that is not a power of two (task
+entries of 240 bits) and at a depth that is not a power of two (task
 ``depth3``), under a free ``m_cpl_tready``, with pushes only when it is not
 full. The ingress proof leaves the taps, the time bus and the commit inputs
 free.
@@ -322,11 +326,12 @@ Because the choice is free, the proof covers every entry.
 The update bus hop is proved with two hops on one engine bus and three
 units, one behind the first hop and two sharing the second, as compress and
 the post section are placed. The engine's side is free but keeps to the
-update engine's protocol. It leaves reset with no request, holds a request
-and its fields until it sees ``upd_ready``, drops ``upd_valid`` for one cycle
-after every transfer and addresses only these units. The update checker's
-``a_upd_hold`` and the hop checker's ``engine_gap`` check the first two rules
-in simulation. The harness numbers the engine's requests, the request that
+update engine's protocol. The engine and the units run on the hops' reset
+copy, as they take copies of the same depth. The engine leaves reset with no
+request, holds a request and its fields until it sees ``upd_ready``, drops
+``upd_valid`` for one cycle after every transfer and addresses only these
+units. The update checker's ``a_upd_hold`` and the hop checker's
+``engine_gap`` check the first two rules in simulation. The harness numbers the engine's requests, the request that
 the hops show and the units' accepts, and checks that the units take every
 request exactly once and in order before the engine completes it, with the
 contents that the unit took. In ``any_cycle`` a unit may take an addressed
@@ -403,13 +408,13 @@ dfc_hdr_queue          The count equals the headers accepted       ``queue_held`
                        less those issued (``hq_held``)
 dfc_hdr_queue          A header leaves within 12 cycles            ``queue_wait_bound``
 (``slot_pace``)        (``hq_wait_bound``)
-dfc_fifo    A followed completion leaves in order,      ``a_cpl_fifo_order``
+dfc_fifo               A followed completion leaves in order,      ``a_cpl_fifo_order``
                        with its contents (``cf_order``)
-dfc_fifo    ``full`` and ``empty`` match the entries    ``a_cpl_fifo_flags``
+dfc_fifo               ``full`` and ``empty`` match the entries    ``a_cpl_fifo_flags``
                        held (``cf_flags``)
-dfc_fifo    No more entries are held than the depth     ``a_cpl_fifo_depth``
+dfc_fifo               No more entries are held than the depth     ``a_cpl_fifo_depth``
                        (``cf_no_overflow``)
-dfc_fifo    The count equals the pushes less the pops   ``a_cpl_fifo_count``
+dfc_fifo               The count equals the pushes less the pops   ``a_cpl_fifo_count``
                        (``cf_held``)
 dfc_ingress            The slot position is 0 in the first cycle   ``slot_position``
                        after reset and counts to 31

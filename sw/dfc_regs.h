@@ -90,6 +90,7 @@
 #define DFC_OP_COMMIT     0x50u
 #define DFC_OP_CNT_READ   0x60u
 #define DFC_OP_MTR_CONFIG 0x61u
+#define DFC_OP_MTR_READ   0x62u
 #define DFC_OP_RSS_KEY    0x70u
 #define DFC_OP_RSS_TABLE  0x71u
 
@@ -116,6 +117,8 @@
 #define DFC_ARG_EX_KEY_HI    0
 #define DFC_ARG_EX_ACT       128
 #define DFC_ARG_COMMIT_TIME  64
+#define DFC_ARG_MTR_METER    64
+#define DFC_ARG_MTR_CONFIG   80
 
 /* Burst rule beats: value and mask in the odd beat, action in the even beat */
 #define DFC_BURST_VALUE 0
@@ -150,6 +153,20 @@
 #define DFC_EXI_TABLE0 0u
 #define DFC_EXI_TABLE1 1u
 #define DFC_EXI_STASH  2u
+
+/* Meter read completion, bit offsets in the record */
+#define DFC_CPL_MTR_ENABLE 32
+#define DFC_CPL_MTR_AWARE  33
+#define DFC_CPL_MTR_DROP   34
+#define DFC_CPL_MTR_CIR    64
+#define DFC_CPL_MTR_PIR    96
+#define DFC_CPL_MTR_CBS    128
+#define DFC_CPL_MTR_PBS    160
+#define DFC_CPL_MTR_TC     64
+#define DFC_CPL_MTR_TP     120
+#define DFC_CPL_MTR_TIME   176
+#define DFC_MTR_TOKEN_BITS 56
+#define DFC_MTR_FRAC_BITS  24
 
 /* Action, 96 bits */
 #define DFC_ACT_FATE       0
