@@ -122,6 +122,12 @@ tunnel ports ``vxlan_port``, ``geneve_port``, ``gtpu_port`` from the
 registers. Outputs ``out_valid``, ``out_upd``, ``out_hv``, ``out_meta``
 twelve cycles later. It owns no table.
 
+The parser's reset copy (``rst_unit``, depth 1) clears the ``valid`` and
+``upd`` of every step. The parser is one register behind the ingress issue
+register, so the copy must stay at depth 1. Because the issue register is
+cleared by the port reset, nothing arrives in the first cycle after it, while
+the copy is still high. The parser checker asserts this.
+
 dfc_compress
 ~~~~~~~~~~~~
 
@@ -129,6 +135,14 @@ Inputs ``in_valid``, ``in_upd``, ``in_hv``, ``in_meta``. Outputs
 ``out_valid``, ``out_upd``, ``out_hv``, ``out_cls``, ``out_meta`` three cycles
 later. It has an update port (target ``DFC_TGT_COMPRESS``, stage ignored) and
 a visibility query port.
+
+The compress reset copy (``rst_unit``, depth 1) clears the pipeline ``valid``
+and ``upd``, the carried update request, the query register and the
+visibility bits of every LPM and range entry. These are under 1,000 flops,
+so the tables take no group copy. The unit is 13 registers behind the
+ingress on the lookup path and 4 behind the command slice on the update bus
+(decode queue, sequencer state, bus register and the compress hop). The
+checker holds both offsets as parameters.
 
 dfc_stage and its units
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -479,3 +493,7 @@ tile the ASAP7 ``fakeram7_256x256``, ``fakeram7_256x32`` and
 ``fakeregfile_128x64`` macros. A write and a read of the same address in the
 same cycle of a 1R1W wrapper is an assertion failure, so users forward in
 flight data themselves.
+
+The wrappers have no reset. Their contents are guarded by the visibility bits
+and written flags of their users, and the row select of a macro-mapped read
+only steers read data.
