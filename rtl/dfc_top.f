@@ -2,6 +2,7 @@
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
 rtl/core/dfc_reset_copy.v
+rtl/core/dfc_reset_tail.v
 rtl/core/dfc_tap_capture.v
 rtl/core/dfc_hdr_queue.v
 rtl/core/dfc_ingress.v

@@ -7,24 +7,22 @@ module dfc_axil_checker (
     input logic                      rst,
     input logic                      awvalid,
     input logic                      awready,
-    input logic [`DFC_AXIL_AW-1:0]   awaddr,
+    input logic [  `DFC_AXIL_AW-1:0] awaddr,
     input logic                      wvalid,
     input logic                      wready,
-    input logic [`DFC_AXIL_DW-1:0]   wdata,
+    input logic [  `DFC_AXIL_DW-1:0] wdata,
     input logic [`DFC_AXIL_DW/8-1:0] wstrb,
     input logic                      bvalid,
     input logic                      bready,
-    input logic [1:0]                bresp,
+    input logic [               1:0] bresp,
     input logic                      arvalid,
     input logic                      arready,
-    input logic [`DFC_AXIL_AW-1:0]   araddr,
+    input logic [  `DFC_AXIL_AW-1:0] araddr,
     input logic                      rvalid,
     input logic                      rready,
-    input logic [`DFC_AXIL_DW-1:0]   rdata,
-    input logic [1:0]                rresp
+    input logic [  `DFC_AXIL_DW-1:0] rdata,
+    input logic [               1:0] rresp
 );
-
-  int failures = 0;
 
   // Count requests and responses
   logic [7:0] aw_done;
@@ -51,51 +49,57 @@ module dfc_axil_checker (
 
   // Hold stalled transfers
   a_aw_held :
-  assert property (@(posedge clk) disable iff (rst)
-      awvalid && !awready |=> awvalid && $stable(awaddr))
+  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: AW changed before awready");
   end
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (rst)
-      wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb))
+  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: W changed before wready");
   end
 
   a_b_held :
-  assert property (@(posedge clk) disable iff (rst)
-      bvalid && !bready |=> bvalid && $stable(bresp))
+  assert property (@(posedge clk) disable iff (rst) bvalid && !bready |=> bvalid && $stable(bresp))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: B changed before bready");
   end
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (rst)
-      arvalid && !arready |=> arvalid && $stable(araddr))
+  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: AR changed before arready");
   end
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (rst)
-      rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp))
+  assert property (@(posedge clk) disable iff (rst) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: R changed before rready");
   end
 
   // Known valids
   a_valid_known :
-  assert property (@(posedge clk)
-      !$isunknown({awvalid, wvalid, bvalid, arvalid, rvalid}))
+  assert property (@(posedge clk) !$isunknown({awvalid, wvalid, bvalid, arvalid, rvalid}))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: a valid is unknown");
   end
 
@@ -104,37 +108,36 @@ module dfc_axil_checker (
   assert property (@(posedge clk) disable iff (rst)
       bvalid |-> aw_done != b_done && w_done != b_done)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: B without a write");
   end
 
   a_r_after_read :
   assert property (@(posedge clk) disable iff (rst) rvalid |-> ar_done != r_done)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: R without a read");
   end
 
   a_bresp_okay :
   assert property (@(posedge clk) disable iff (rst) bvalid |-> bresp == 2'b00)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: write response not OKAY");
   end
 
   a_rresp_okay :
   assert property (@(posedge clk) disable iff (rst) rvalid |-> rresp == 2'b00)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: read response not OKAY");
   end
 
   // Not ready and nothing valid in reset
   a_idle_in_reset :
-  assert property (@(posedge clk)
-      rst |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  assert property (@(posedge clk) rst |-> !awready && !wready && !arready && !bvalid && !rvalid)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: register port active in reset");
   end
 

@@ -15,21 +15,22 @@ module dfc_axis_checker #(
     input logic             tlast
 );
 
-  int failures = 0;
-
   // Hold a stalled beat
   a_valid_held :
   assert property (@(posedge clk) disable iff (rst) tvalid && !tready |=> tvalid)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: tvalid dropped before tready");
   end
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      tvalid && !tready |=> $stable(tdata) && $stable(tlast))
+  assert property (@(posedge clk) disable iff (rst) tvalid && !tready |=> $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: beat changed while stalled");
   end
 
@@ -37,14 +38,14 @@ module dfc_axis_checker #(
   a_valid_known :
   assert property (@(posedge clk) !$isunknown(tvalid))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: tvalid is unknown");
   end
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(tready))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: tready is unknown");
   end
 
@@ -53,7 +54,7 @@ module dfc_axis_checker #(
     a_no_valid_in_reset :
     assert property (@(posedge clk) rst |-> !tvalid)
     else begin
-      failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: tvalid high in reset");
     end
   end
@@ -62,7 +63,7 @@ module dfc_axis_checker #(
     a_no_ready_in_reset :
     assert property (@(posedge clk) rst |-> !tready)
     else begin
-      failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: tready high in reset");
     end
   end

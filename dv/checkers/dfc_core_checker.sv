@@ -3,11 +3,20 @@
 `include "dfc_defs.vh"
 
 module dfc_core_checker #(
-    parameter int LATENCY    = 60,
+    parameter int LATENCY    = `DFC_L(4),
     parameter int NUM_STAGES = 4
 ) (
     input logic                   clk,
     input logic                   rst,
+    input logic [`DFC_TIME_W-1:0] time_ns,
+    input logic [`DFC_TIME_W-1:0] time_reg,
+    input logic                   s_cmd_tready,
+    input logic                   m_cpl_tvalid,
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wready,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_arready,
+    input logic                   s_axil_rvalid,
     input logic                   ing_valid,
     input logic                   ing_upd,
     input logic [`DFC_META_W-1:0] ing_meta,
@@ -50,9 +59,8 @@ module dfc_core_checker #(
     logic [`DFC_SEQ_W-1:0] seq;
   } accepted_t;
 
-  accepted_t line         [DELAY];
+  accepted_t line[DELAY];
   accepted_t due;
-  int        failures = 0;
 
   // Delay every accepted header by the pipeline latency
   always @(posedge clk) begin
@@ -72,28 +80,51 @@ module dfc_core_checker #(
 
   assign due = line[DELAY-1];
 
-  // One result per accepted header, L cycles on, in order
+  // One result per accepted header, L cycles on, in order. The line is
+  // emptied by every reset, so a result of a header taken before a reset,
+  // however short, is caught as a result without a header.
   always @(posedge clk) begin
     if (!rst) begin
-      if (m_res_tvalid !== due.valid) begin
-        failures++;
+      if (m_res_tvalid && !due.valid) begin
+        dfc_check_pkg::count_failure();
+        $error("%m: result seq %0d port %0d without a header accepted since the last reset",
+               m_res_tdata[`DFC_RES_SEQ+:`DFC_SEQ_W], m_res_tdata[`DFC_RES_PORT]);
+      end else if (m_res_tvalid !== due.valid) begin
+        dfc_check_pkg::count_failure();
         $error("%m: result valid %b, expected %b", m_res_tvalid, due.valid);
       end else if (due.valid) begin
         if (m_res_tdata[`DFC_RES_PORT] !== due.port ||
             m_res_tdata[`DFC_RES_SEQ+:`DFC_SEQ_W] !== due.seq ||
             m_res_tdata[`DFC_RES_EPOCH] !== due.epoch) begin
-          failures++;
+          dfc_check_pkg::count_failure();
           $error("%m: result port %0d seq %0d epoch %0d, expected port %0d seq %0d epoch %0d",
                  m_res_tdata[`DFC_RES_PORT], m_res_tdata[`DFC_RES_SEQ+:`DFC_SEQ_W],
                  m_res_tdata[`DFC_RES_EPOCH], due.port, due.seq, due.epoch);
         end
         if (due.frame_err && (m_res_tdata[`DFC_RES_FATE+:2] !== `DFC_RFATE_DROP ||
                               !m_res_tdata[`DFC_RES_FLAGS+`DFC_RF_FRAME_ERR])) begin
-          failures++;
+          dfc_check_pkg::count_failure();
           $error("%m: frame error result seq %0d is not a drop", due.seq);
         end
       end
     end
+  end
+
+  // Ports idle while the port reset is high
+  ports_idle_in_reset :
+  assert property (@(posedge clk) rst |-> !(s_cmd_tready || m_cpl_tvalid || m_res_tvalid ||
+      s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready || s_axil_rvalid))
+  else begin
+    dfc_check_pkg::count_failure();
+    $error("%m: ready or valid at the ports during reset");
+  end
+
+  // Every user takes the time bus of the previous cycle
+  time_registered :
+  assert property (@(posedge clk) ##1 time_reg == $past(time_ns))
+  else begin
+    dfc_check_pkg::count_failure();
+    $error("%m: time register %0d, time bus was %0d", time_reg, $past(time_ns));
   end
 
   // A held counter update finds a cycle free of headers within five cycles.
@@ -105,7 +136,7 @@ module dfc_core_checker #(
         held_ready[port]
     ) |-> ##[0:5] held_release[port])
     else begin
-      failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: port %0d held update not made within five cycles", port);
     end
   end
@@ -116,7 +147,7 @@ module dfc_core_checker #(
       m_res_tvalid |-> m_res_tdata[`DFC_RES_W-1:`DFC_RES_EPOCH+1] == '0 &&
       m_res_tdata[`DFC_RES_EPOCH-1:`DFC_RES_FLAGS+4] == '0)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: reserved result bits set");
   end
 
@@ -124,35 +155,35 @@ module dfc_core_checker #(
   ingress_markers :
   assert property (@(posedge clk) disable iff (rst) !(ing_valid && ing_upd))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: ingress valid and upd together");
   end
 
   parser_markers :
   assert property (@(posedge clk) disable iff (rst) !(parse_valid && parse_upd))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: parser valid and upd together");
   end
 
   compress_markers :
   assert property (@(posedge clk) disable iff (rst) !(cmp_valid && cmp_upd))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: compress valid and upd together");
   end
 
   stage_markers :
   assert property (@(posedge clk) disable iff (rst) (chain_valid & chain_upd) == '0)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: stage valid and upd together");
   end
 
   post_markers :
   assert property (@(posedge clk) disable iff (rst) !(post_valid && post_upd))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: post section valid and upd together");
   end
 
@@ -160,7 +191,7 @@ module dfc_core_checker #(
   upd_to_parser :
   assert property (@(posedge clk) disable iff (rst) ing_upd |-> ##`DFC_PARSE_LAT parse_upd)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update slot lost in the parser");
   end
 
@@ -168,7 +199,7 @@ module dfc_core_checker #(
   assert property (@(posedge clk) disable iff (rst)
       cmp_upd |-> ##(`DFC_STAGE_LAT * NUM_STAGES) chain_upd[NUM_STAGES])
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update slot lost in the stages");
   end
 
@@ -180,7 +211,7 @@ module dfc_core_checker #(
       {cmp_upd_ready, rss_upd_ready, cntmtr_upd_ready}
   ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: several units ready for one update");
   end
 
@@ -189,7 +220,7 @@ module dfc_core_checker #(
   ready_needs_request :
   assert property (@(posedge clk) disable iff (rst) upd_ready |-> upd_valid)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update ready without a request");
   end
 
@@ -198,7 +229,7 @@ module dfc_core_checker #(
   accept_once :
   assert property (@(posedge clk) disable iff (rst) upd_valid && upd_ready |=> !upd_ready [* 2])
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update ready again right after a transfer");
   end
 
@@ -225,7 +256,7 @@ module dfc_core_checker #(
       upd_valid
   ) |-> ##[0:WAIT_MAX] upd_ready)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update request not taken within %0d cycles", WAIT_MAX);
   end
 
@@ -236,7 +267,7 @@ module dfc_core_checker #(
       {cmp_rsp_valid, rss_rsp_valid, cntmtr_rsp_valid}
   ))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: several units answered one update");
   end
 
@@ -248,6 +279,15 @@ bind dfc_core dfc_core_checker #(
 ) u_core_checker (
     .clk               (clk),
     .rst               (rst),
+    .time_ns           (time_ns),
+    .time_reg          (time_reg),
+    .s_cmd_tready      (s_cmd_tready),
+    .m_cpl_tvalid      (m_cpl_tvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_rvalid     (s_axil_rvalid),
     .ing_valid         (ing_valid),
     .ing_upd           (ing_upd),
     .ing_meta          (ing_meta),

@@ -12,6 +12,7 @@ module dfc_ingress_checker #(
     input logic [    `DFC_TIME_W-1:0] commit_time,
     input logic                       commit_switch,
     input logic                       active_epoch,
+    input logic                       armed,
     input logic                       hdr_valid,
     input logic                       hdr_upd,
     input logic [     `DFC_WIN_W-1:0] hdr_data,
@@ -45,9 +46,11 @@ module dfc_ingress_checker #(
     input logic                       s_port0_tvalid,
     input logic [    `DFC_KEEP_W-1:0] s_port0_tkeep,
     input logic                       s_port0_tlast,
+    input logic                       s_port0_tuser,
     input logic                       s_port1_tvalid,
     input logic [    `DFC_KEEP_W-1:0] s_port1_tkeep,
     input logic                       s_port1_tlast,
+    input logic                       s_port1_tuser,
     input logic [                1:0] end_valid,
     input logic [     `DFC_LEN_W-1:0] end_len0,
     input logic [     `DFC_LEN_W-1:0] end_len1
@@ -74,7 +77,6 @@ module dfc_ingress_checker #(
   logic                                  switch_expected;
   logic                                  expect_epoch;
   header_t                               expect_header;
-  int                                    failures = 0;
 
   // Reference queue state seen by the concurrent checks
   longint unsigned                       cycle_count = 0;
@@ -89,6 +91,16 @@ module dfc_ingress_checker #(
   int                                    share_count     [2];
   int                                    since_count     [2];
   logic                                  owner_prev;
+
+  // Reset and the cycles after it in which the engine is ignored
+  logic            [  `DFC_RST_TAIL-1:0] tail_model;
+  logic                                  tail;
+
+  always @(posedge clk) begin
+    tail_model <= {tail_model[`DFC_RST_TAIL-2:0], rst};
+  end
+
+  assign tail = rst || (|tail_model);
 
   // Slot schedule from its own counter
   always @(posedge clk) begin
@@ -127,7 +139,7 @@ module dfc_ingress_checker #(
         logic full_next;
         full_next = (waiting[port].size() == DEPTH) && !(issued && owner == port);
         if (cap_done[port] && (queue_refused[port] != full_next)) begin
-          failures++;
+          dfc_check_pkg::count_failure();
           $error("%m: port %0d refusal %0b, expected %0b with %0d waiting", port,
                  queue_refused[port], full_next, waiting[port].size());
         end
@@ -136,7 +148,7 @@ module dfc_ingress_checker #(
 
       // Check the issue against the oldest waiting header
       if (issue != (issued ? (2'b01 << owner) : 2'b00)) begin
-        failures++;
+        dfc_check_pkg::count_failure();
         $error("%m: issue %b at slot %0d, expected %0b for port %0d", issue, slot_model, issued,
                owner);
       end
@@ -165,7 +177,7 @@ module dfc_ingress_checker #(
       if (pushed[0]) entered[0].push_back(cycle_count);
       if (pushed[1]) entered[1].push_back(cycle_count);
 
-      if (commit_valid) begin
+      if (commit_valid && !tail) begin
         armed_model <= 1'b1;
         time_model  <= commit_time;
       end else if (armed_model && time_ns >= time_model && !old_left) begin
@@ -192,20 +204,20 @@ module dfc_ingress_checker #(
       meta_expected = expect_header.meta;
       meta_expected[`DFC_META_EPOCH] = expect_epoch;
       if (!hdr_valid) begin
-        failures++;
+        dfc_check_pkg::count_failure();
         $error("%m: header seq %0d was issued but hdr_valid is low",
                expect_header.meta[`DFC_META_SEQ+:`DFC_SEQ_W]);
       end else if (hdr_meta !== meta_expected || hdr_data !== expect_header.data) begin
-        failures++;
+        dfc_check_pkg::count_failure();
         $error("%m: issued header differs, meta %h, expected %h", hdr_meta, meta_expected);
       end
     end
     if (!rst && !expect_valid && hdr_valid) begin
-      failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: hdr_valid without an issue");
     end
     if (!rst && commit_switch != switch_expected) begin
-      failures++;
+      dfc_check_pkg::count_failure();
       $error("%m: commit_switch %0b, expected %0b", commit_switch, switch_expected);
     end
   end
@@ -221,14 +233,14 @@ module dfc_ingress_checker #(
   queue_order :
   assert property (@(posedge clk) disable iff (rst) (issue & ~head_match) == 2'b00)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: issued header is not the oldest of its port");
   end
 
   queue_refused_when_full :
   assert property (@(posedge clk) disable iff (rst) queue_refused == refuse_model)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: refusal %b, expected %b", queue_refused, refuse_model);
   end
 
@@ -236,7 +248,7 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst)
       queue_empty == {held_model[1] == 0, held_model[0] == 0})
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: empty flags %b with %0d and %0d waiting", queue_empty, held_model[0],
            held_model[1]);
   end
@@ -244,7 +256,7 @@ module dfc_ingress_checker #(
   queue_occupancy :
   assert property (@(posedge clk) disable iff (rst) (queue_count0 <= DEPTH) && (queue_count1 <= DEPTH))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: queue holds %0d and %0d headers", queue_count0, queue_count1);
   end
 
@@ -252,7 +264,7 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (queue_count0 == held_model[0]) && (queue_count1 == held_model[1]))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: queue counts %0d and %0d, expected %0d and %0d", queue_count0, queue_count1,
            held_model[0], held_model[1]);
   end
@@ -261,7 +273,7 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst)
       (wait_model[0] <= WAIT_MAX) && (wait_model[1] <= WAIT_MAX))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: oldest headers waited %0d and %0d cycles", wait_model[0], wait_model[1]);
   end
 
@@ -288,21 +300,21 @@ module dfc_ingress_checker #(
   slot_position :
   assert property (@(posedge clk) disable iff (rst) slot_pos == slot_model)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: slot position %0d, expected %0d", slot_pos, slot_model);
   end
 
   slot_update_no_issue :
   assert property (@(posedge clk) disable iff (rst) !slot_upd_model || (issue == 2'b00))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: header issued in update slot %0d", slot_model);
   end
 
   slot_issue_owner :
   assert property (@(posedge clk) disable iff (rst) (issue & ~(2'b01 << slot_port_model)) == 2'b00)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: issue %b at slot %0d owned by port %0d", issue, slot_model, slot_port_model);
   end
 
@@ -311,7 +323,7 @@ module dfc_ingress_checker #(
       (slot_model != FRAME_END) ||
       ((share_count[0] + lookup[0] == SHARE) && (share_count[1] + lookup[1] == SHARE)))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: frame gave %0d and %0d lookup slots", share_count[0] + lookup[0],
            share_count[1] + lookup[1]);
   end
@@ -320,7 +332,7 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst)
       ((since_count[0] < PACE) || lookup[0]) && ((since_count[1] < PACE) || lookup[1]))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: %0d and %0d cycles since the last lookup slots", since_count[0], since_count[1]);
   end
 
@@ -328,7 +340,7 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst)
       !hdr_valid || (hdr_meta[`DFC_META_PORT] == owner_prev))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: header of port %0d issued in a slot of port %0d", hdr_meta[`DFC_META_PORT],
            owner_prev);
   end
@@ -337,14 +349,14 @@ module dfc_ingress_checker #(
   valid_upd_exclusive :
   assert property (@(posedge clk) disable iff (rst) !(hdr_valid && hdr_upd))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: hdr_valid and hdr_upd together");
   end
 
   upd_on_update_slot :
   assert property (@(posedge clk) disable iff (rst) ##1 hdr_upd == $past(slot_upd_model && !rst))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: hdr_upd off the update slots");
   end
 
@@ -352,35 +364,35 @@ module dfc_ingress_checker #(
   pop_needs_header :
   assert property (@(posedge clk) disable iff (rst) issue[0] |-> !queue_empty[0])
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: port 0 issued from an empty queue");
   end
 
   pop_needs_header1 :
   assert property (@(posedge clk) disable iff (rst) issue[1] |-> !queue_empty[1])
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: port 1 issued from an empty queue");
   end
 
   one_issue :
   assert property (@(posedge clk) disable iff (rst) !(issue[0] && issue[1]))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: both ports issued in one slot");
   end
 
   refuse_only_on_push :
   assert property (@(posedge clk) disable iff (rst) (queue_refused & ~cap_done) == 2'b00)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: refusal without a finished header");
   end
 
   no_capture_in_reset :
   assert property (@(posedge clk) rst |-> (frame_start == 2'b00) && (cap_done == 2'b00) && (issue == 2'b00))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: capture or issue during reset");
   end
 
@@ -388,21 +400,21 @@ module dfc_ingress_checker #(
   started_pulse :
   assert property (@(posedge clk) disable iff (rst) ##1 ev_started == $past(frame_start))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: ev_started does not follow the frame starts");
   end
 
   accepted_pulse :
   assert property (@(posedge clk) disable iff (rst) ev_accepted == (hdr_valid ? (2'b01 << hdr_meta[`DFC_META_PORT]) : 2'b00))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: ev_accepted does not match the issue register");
   end
 
   overflow_pulse :
   assert property (@(posedge clk) disable iff (rst) ##1 ev_overflow == $past(queue_refused))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: ev_overflow does not follow the refusals");
   end
 
@@ -410,7 +422,7 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst)
       ev_frame_err == (ev_accepted & {2{hdr_meta[`DFC_META_FRAME_ERR]}}))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: ev_frame_err does not match the issued header");
   end
 
@@ -421,11 +433,11 @@ module dfc_ingress_checker #(
   ) |-> !hdr_valid && !hdr_upd && !commit_switch && !active_epoch && ev_started == 2'b00 &&
       ev_accepted == 2'b00 && ev_overflow == 2'b00 && ev_frame_err == 2'b00)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: outputs not idle after reset");
   end
 
-  // Frame ends: the kept bytes of every beat, saturated, reported a cycle
+  // Frame ends: the kept bytes of every beat, saturated, reported two cycles
   // after the tlast of each frame whose header was queued past the window
   localparam int LEN_MAX = (1 << `DFC_LEN_W) - 1;
 
@@ -435,6 +447,8 @@ module dfc_ingress_checker #(
   logic [1:0] in_frame_model;
   int length_model[2];
   logic [1:0] owed_model;
+  logic [1:0] end_due_model;
+  int end_len_due[2];
   logic [1:0] end_expected;
   int end_len_expected[2];
   logic tracking = 1'b0;
@@ -454,8 +468,10 @@ module dfc_ingress_checker #(
       if (por) in_frame_model[port] <= 1'b0;
       else if (tap_valid[port]) in_frame_model[port] <= !tap_last[port];
 
-      end_expected[port] <= !rst && tap_valid[port] && tap_last[port] && owed_model[port];
-      end_len_expected[port] <= length;
+      end_due_model[port] <= !rst && tap_valid[port] && tap_last[port] && owed_model[port];
+      end_len_due[port] <= length;
+      end_expected[port] <= !rst && end_due_model[port];
+      end_len_expected[port] <= end_len_due[port];
       if (rst) begin
         owed_model[port] <= 1'b0;
       end else if (cap_done[port] && !queue_refused[port] &&
@@ -470,7 +486,7 @@ module dfc_ingress_checker #(
   end_reported :
   assert property (@(posedge clk) disable iff (rst || !tracking) end_valid == end_expected)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: frame ends %b, expected %b", end_valid, end_expected);
   end
 
@@ -479,16 +495,86 @@ module dfc_ingress_checker #(
       (!end_valid[0] || end_len0 == end_len_expected[0]) &&
       (!end_valid[1] || end_len1 == end_len_expected[1]))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: frame end lengths %0d and %0d, expected %0d and %0d", end_len0, end_len1,
            end_len_expected[0], end_len_expected[1]);
   end
 
+  // Capture window: the header is done on the second beat or a first beat
+  // with tlast, takes the time input of its first beat, and is flagged when
+  // a window beat has tuser or is partly kept without being the last
+  logic [1:0] tap_user;
+  logic [1:0] beat_bad;
+  logic [1:0] start_model;
+  logic [1:0] second_model;
+  logic [1:0] done_model;
+  logic [1:0] capturing_model;
+  logic [1:0] err_open;
+  logic [`DFC_TIME_W-1:0] ts_open[2];
+  logic [1:0] err_expected;
+  logic [`DFC_TIME_W-1:0] ts_expected[2];
+  logic [1:0] cap_err;
+  logic [`DFC_TIME_W-1:0] cap_ts[2];
+
+  assign tap_user  = {s_port1_tuser, s_port0_tuser};
+  assign cap_err   = {cap_meta1[`DFC_META_FRAME_ERR], cap_meta0[`DFC_META_FRAME_ERR]};
+  assign cap_ts[0] = cap_meta0[`DFC_META_TS+:`DFC_TIME_W];
+  assign cap_ts[1] = cap_meta1[`DFC_META_TS+:`DFC_TIME_W];
+
+  for (genvar port = 0; port < 2; port++) begin : g_window
+    assign beat_bad[port] = tap_user[port] || (!tap_last[port] && !(&tap_keep[port]));
+    assign start_model[port] = tap_valid[port] && !in_frame_model[port] && !rst;
+    assign second_model[port] = tap_valid[port] && in_frame_model[port] && capturing_model[port] &&
+        !rst;
+    assign done_model[port] = (start_model[port] && tap_last[port]) || second_model[port];
+    assign err_expected[port] = start_model[port] ? beat_bad[port] : (err_open[port] || beat_bad[port]);
+    assign ts_expected[port] = start_model[port] ? time_ns : ts_open[port];
+
+    always @(posedge clk) begin
+      if (rst) begin
+        capturing_model[port] <= 1'b0;
+      end else if (start_model[port]) begin
+        capturing_model[port] <= !tap_last[port];
+      end else if (second_model[port]) begin
+        capturing_model[port] <= 1'b0;
+      end
+      if (start_model[port]) begin
+        err_open[port] <= beat_bad[port];
+        ts_open[port]  <= time_ns;
+      end
+    end
+
+    window_done :
+    assert property (@(posedge clk) disable iff (rst || !tracking)
+        cap_done[port] == done_model[port])
+    else begin
+      dfc_check_pkg::count_failure();
+      $error("%m: port %0d header done %b, expected %b", port, cap_done[port], done_model[port]);
+    end
+
+    window_error :
+    assert property (@(posedge clk) disable iff (rst || !tracking)
+        done_model[port] |-> cap_err[port] == err_expected[port])
+    else begin
+      dfc_check_pkg::count_failure();
+      $error("%m: port %0d header error flag %b, expected %b", port, cap_err[port],
+             err_expected[port]);
+    end
+
+    window_timestamp :
+    assert property (@(posedge clk) disable iff (rst || !tracking)
+        done_model[port] |-> cap_ts[port] == ts_expected[port])
+    else begin
+      dfc_check_pkg::count_failure();
+      $error("%m: port %0d timestamp %0d, expected %0d", port, cap_ts[port], ts_expected[port]);
+    end
+  end
+
   // Commit handshake
   commit_not_rearmed :
-  assert property (@(posedge clk) disable iff (rst) commit_valid |-> !armed_model)
+  assert property (@(posedge clk) disable iff (rst) commit_valid && !tail |-> !armed_model)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: commit armed twice");
   end
 
@@ -497,7 +583,7 @@ module dfc_ingress_checker #(
       active_epoch
   )) |-> commit_switch)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: active epoch changed without commit_switch");
   end
 
@@ -506,7 +592,7 @@ module dfc_ingress_checker #(
       armed_model
   ) && !armed_model)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: commit_switch without an armed commit");
   end
 
@@ -524,7 +610,7 @@ module dfc_ingress_checker #(
     if (rst) begin
       latest_armed     <= 1'b0;
       latest_new_epoch <= 1'b1;
-    end else if (commit_valid) begin
+    end else if (commit_valid && !tail) begin
       latest_armed     <= 1'b1;
       latest_new_epoch <= !active_epoch;
       latest_time      <= commit_time;
@@ -542,7 +628,7 @@ module dfc_ingress_checker #(
       (hdr_meta[`DFC_META_EPOCH] == issued_new_epoch) ==
       (hdr_meta[`DFC_META_TS+:`DFC_TIME_W] >= issued_time))
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: header of time %0d has epoch %0b during the commit at %0d",
            hdr_meta[`DFC_META_TS+:`DFC_TIME_W], hdr_meta[`DFC_META_EPOCH], issued_time);
   end
@@ -551,15 +637,22 @@ module dfc_ingress_checker #(
   assert property (@(posedge clk) disable iff (rst) hdr_valid && !issued_armed |->
       hdr_meta[`DFC_META_EPOCH] == issued_active)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: header outside a commit has epoch %0b, active %0b", hdr_meta[`DFC_META_EPOCH],
            issued_active);
+  end
+
+  commit_ignored_in_tail :
+  assert property (@(posedge clk) tail |=> !armed)
+  else begin
+    dfc_check_pkg::count_failure();
+    $error("%m: commit armed during or right after reset");
   end
 
   switch_is_pulse :
   assert property (@(posedge clk) disable iff (rst) commit_switch |=> !commit_switch)
   else begin
-    failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: commit_switch longer than one cycle");
   end
 
@@ -573,6 +666,7 @@ bind dfc_ingress dfc_ingress_checker u_ingress_checker (
     .commit_time   (commit_time),
     .commit_switch (commit_switch),
     .active_epoch  (active_epoch),
+    .armed         (armed_reg),
     .hdr_valid     (hdr_valid),
     .hdr_upd       (hdr_upd),
     .hdr_data      (hdr_data),
@@ -606,9 +700,11 @@ bind dfc_ingress dfc_ingress_checker u_ingress_checker (
     .s_port0_tvalid(s_port0_tvalid),
     .s_port0_tkeep (s_port0_tkeep),
     .s_port0_tlast (s_port0_tlast),
+    .s_port0_tuser (s_port0_tuser),
     .s_port1_tvalid(s_port1_tvalid),
     .s_port1_tkeep (s_port1_tkeep),
     .s_port1_tlast (s_port1_tlast),
+    .s_port1_tuser (s_port1_tuser),
     .end_valid     (end_valid),
     .end_len0      (end_len0),
     .end_len1      (end_len1)

@@ -8,11 +8,12 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top dfc_ingress_epoch_formal dfc_tap_capture.v dfc_hdr_queue.v dfc_ingress.v dfc_ingress_epoch_formal.sv
+read_slang -I . --top dfc_ingress_epoch_formal dfc_reset_tail.v dfc_tap_capture.v dfc_hdr_queue.v dfc_ingress.v dfc_ingress_epoch_formal.sv
 prep -flatten -top dfc_ingress_epoch_formal
 
 [files]
 rtl/include/dfc_defs.vh
+rtl/core/dfc_reset_tail.v
 rtl/core/dfc_tap_capture.v
 rtl/core/dfc_hdr_queue.v
 rtl/core/dfc_ingress.v

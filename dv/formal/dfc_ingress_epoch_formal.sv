@@ -21,31 +21,34 @@ module dfc_ingress_epoch_formal (
     input logic [`DFC_TIME_W-1:0] commit_time
 );
 
-  logic                   commit_switch;
-  logic                   active_epoch;
-  logic                   hdr_valid;
-  logic                   hdr_upd;
-  logic [ `DFC_WIN_W-1:0] hdr_data;
-  logic [`DFC_META_W-1:0] hdr_meta;
-  logic [            1:0] ev_started;
-  logic [            1:0] ev_accepted;
-  logic [            1:0] ev_overflow;
-  logic [            1:0] ev_frame_err;
-  logic [            1:0] end_valid;
-  logic [ `DFC_LEN_W-1:0] end_len0;
-  logic [ `DFC_LEN_W-1:0] end_len1;
+  logic                     commit_switch;
+  logic                     active_epoch;
+  logic                     hdr_valid;
+  logic                     hdr_upd;
+  logic [   `DFC_WIN_W-1:0] hdr_data;
+  logic [  `DFC_META_W-1:0] hdr_meta;
+  logic [              1:0] ev_started;
+  logic [              1:0] ev_accepted;
+  logic [              1:0] ev_overflow;
+  logic [              1:0] ev_frame_err;
+  logic [              1:0] end_valid;
+  logic [   `DFC_LEN_W-1:0] end_len0;
+  logic [   `DFC_LEN_W-1:0] end_len1;
 
-  logic                   first_reg = 1'b1;
-  logic [`DFC_TIME_W-1:0] time_last_reg;
-  logic                   armed_reg;
-  logic                   new_epoch_reg;
-  logic [`DFC_TIME_W-1:0] commit_time_reg;
-  logic                   issue_armed_reg;
-  logic                   issue_new_epoch_reg;
-  logic                   issue_active_reg;
-  logic [`DFC_TIME_W-1:0] issue_commit_time_reg;
-  logic [`DFC_TIME_W-1:0] header_time;
-  logic                   header_epoch;
+  logic                     first_reg = 1'b1;
+  logic [`DFC_RST_TAIL-1:0] tail_reg;
+  logic                     tail;
+  logic                     tail_last_reg;
+  logic [  `DFC_TIME_W-1:0] time_last_reg;
+  logic                     armed_reg;
+  logic                     new_epoch_reg;
+  logic [  `DFC_TIME_W-1:0] commit_time_reg;
+  logic                     issue_armed_reg;
+  logic                     issue_new_epoch_reg;
+  logic                     issue_active_reg;
+  logic [  `DFC_TIME_W-1:0] issue_commit_time_reg;
+  logic [  `DFC_TIME_W-1:0] header_time;
+  logic                     header_epoch;
 
   dfc_ingress u_ingress (
       .clk           (clk),
@@ -92,15 +95,22 @@ module dfc_ingress_epoch_formal (
 
   always @(*) begin
     if (!first_reg) assume (time_ns >= time_last_reg);
-    if (commit_valid) assume (!armed_reg);
+    if (commit_valid && !tail) assume (!armed_reg);
   end
+
+  // The ingress ignores the engine in reset and for a few cycles after it
+  always @(posedge clk) tail_reg <= {tail_reg[`DFC_RST_TAIL-2:0], rst};
+
+  assign tail = rst || (|tail_reg);
+
+  always @(posedge clk) tail_last_reg <= tail;
 
   // Follow the latest commit from its arming to its switch
   always @(posedge clk) begin
     if (rst) begin
       armed_reg     <= 1'b0;
       new_epoch_reg <= 1'b1;
-    end else if (commit_valid) begin
+    end else if (commit_valid && !tail) begin
       armed_reg       <= 1'b1;
       new_epoch_reg   <= !active_epoch;
       commit_time_reg <= commit_time;
@@ -129,6 +139,7 @@ module dfc_ingress_epoch_formal (
       ie_epoch_when_idle :
       assert (!hdr_valid || issue_armed_reg || (header_epoch == issue_active_reg));
       ie_switch_when_armed : assert (!commit_switch || armed_reg);
+      ie_no_arm_after_tail : assert (!tail_last_reg || !u_ingress.armed_reg);
     end
   end
 

@@ -54,6 +54,10 @@ module dfc_core #(
   localparam L = `DFC_L(NUM_STAGES);
   localparam PFLAGS_BYTE = `DFC_HV_PFLAGS;
   localparam POST_W = `DFC_META_W + `DFC_LS_W + 16;
+  localparam STASH_COUNT_W = $clog2(`DFC_EX_STASH + 1);
+
+  // Time bus, registered once for every user
+  reg     [     `DFC_TIME_W-1:0] time_reg;
 
   // Ingress to parser
   wire                           ing_valid;
@@ -116,7 +120,7 @@ module dfc_core #(
   wire    [`DFC_ACT_QUEUE_W-1:0] default_queue0;
   wire    [`DFC_ACT_QUEUE_W-1:0] default_queue1;
   wire    [       `DFC_EV_W-1:0] stat_evt;
-  reg     [                 6:0] stash_used;
+  reg     [    `DFC_AXIL_DW-1:0] stash_stage;
 
   // Commit handshake
   wire                           commit_valid;
@@ -203,16 +207,21 @@ module dfc_core #(
   reg                            vq_compress_reg;
   reg     [                 1:0] vq_stage_reg;
 
-  wire    [                 4:0] stash_count         [0:NUM_STAGES-1];
+  wire    [   STASH_COUNT_W-1:0] stash_count         [0:NUM_STAGES-1];
 
   integer                        stage_index;
+
+  // Register the time bus
+  always @(posedge clk) begin
+    time_reg <= time_ns;
+  end
 
   // Capture and slot issue
   dfc_ingress u_ingress (
       .clk           (clk),
       .rst           (rst),
       .por           (por),
-      .time_ns       (time_ns),
+      .time_ns       (time_reg),
       .s_port0_tvalid(s_port0_tvalid),
       .s_port0_tdata (s_port0_tdata),
       .s_port0_tkeep (s_port0_tkeep),
@@ -479,7 +488,7 @@ module dfc_core #(
   ) u_cntmtr (
       .clk           (clk),
       .rst           (rst),
-      .time_ns       (time_ns),
+      .time_ns       (time_reg),
       .in_valid      (chain_valid[NUM_STAGES]),
       .in_upd        (chain_upd[NUM_STAGES]),
       .in_meta       (chain_meta[NUM_STAGES]),
@@ -603,11 +612,11 @@ module dfc_core #(
 
   assign vq_vis = vq_compress_reg ? cmp_vq_vis : stage_vq_sel;
 
-  // Add up the stash occupancy
+  // Place each stage's stash occupancy in its byte
   always @(*) begin
-    stash_used = 7'd0;
+    stash_stage = {`DFC_AXIL_DW{1'b0}};
     for (stage_index = 0; stage_index < NUM_STAGES; stage_index = stage_index + 1) begin
-      stash_used = stash_used + {2'b00, stash_count[stage_index]};
+      stash_stage[8*stage_index+:STASH_COUNT_W] = stash_count[stage_index];
     end
   end
 
@@ -655,7 +664,7 @@ module dfc_core #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .stat_evt      (stat_evt),
-      .stash_used    (stash_used),
+      .stash_stage   (stash_stage),
       .vxlan_port    (vxlan_port),
       .geneve_port   (geneve_port),
       .gtpu_port     (gtpu_port),

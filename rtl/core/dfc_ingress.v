@@ -60,6 +60,8 @@ module dfc_ingress (
   wire                       issue_any;
 
   // Commit and epoch
+  wire                       rst_tail;
+  wire                       commit_take;
   reg                        active_reg;
   reg                        armed_reg;
   reg  [    `DFC_TIME_W-1:0] commit_time_reg;
@@ -194,6 +196,17 @@ module dfc_ingress (
     issue_meta[`DFC_META_EPOCH] = issue_epoch;
   end
 
+  // Ignore the engine until its own reset copy has cleared it
+  dfc_reset_tail #(
+      .TAIL(`DFC_RST_TAIL)
+  ) u_tail (
+      .clk     (clk),
+      .rst     (rst),
+      .rst_tail(rst_tail)
+  );
+
+  assign commit_take = commit_valid && !rst_tail;
+
   // Switch once no older header is left
   assign time_reached = (time_ns >= commit_time_reg);
   assign old_pending = (|queue_any_before) ||
@@ -212,7 +225,7 @@ module dfc_ingress (
       if (flip) begin
         active_reg <= !active_reg;
       end
-      if (commit_valid) begin
+      if (commit_take) begin
         armed_reg       <= 1'b1;
         commit_time_reg <= commit_time;
       end else if (flip) begin

@@ -7,7 +7,7 @@ module dfc_regs #(
     parameter NUM_STAGES = 4,
     parameter WC_RULES   = 1024,
     parameter EX_BUCKETS = 1024,
-    parameter LATENCY    = 60
+    parameter LATENCY    = `DFC_L(4)
 ) (
     input  wire                        clk,
     input  wire                        rst,
@@ -34,7 +34,10 @@ module dfc_regs #(
     output wire [    `DFC_AXIL_DW-1:0] s_axil_rdata,
     output wire [                 1:0] s_axil_rresp,
     input  wire [       `DFC_EV_W-1:0] stat_evt,
-    input  wire [                 6:0] stash_used,
+    // A stage's count fills the low bits of its byte
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `DFC_AXIL_DW-1:0] stash_stage,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [                15:0] vxlan_port,
     output wire [                15:0] geneve_port,
     output wire [                15:0] gtpu_port,
@@ -68,10 +71,21 @@ module dfc_regs #(
   localparam [WORD_W-1:0] ADDR_CMD_STATS = 10'h050;
   localparam [WORD_W-1:0] ADDR_STASH_USED = 10'h05A;
   localparam [WORD_W-1:0] ADDR_STASH_HIGH = 10'h05B;
+  localparam [WORD_W-1:0] ADDR_STASH_STAGE = 10'h05C;
 
   // Statistic groups
   localparam PORT_EVENTS = `DFC_EV_P1_STARTED - `DFC_EV_P0_STARTED;
   localparam CMD_BASE = `DFC_EV_CMD_DONE;
+
+  // Events raised by the parser and the update engine, behind the ports
+  localparam [`DFC_EV_W-1:0] EVENT_ONE = 1;
+  localparam [`DFC_EV_W-1:0] BEHIND_EVENTS = ({`DFC_EV_W{1'b1}} << `DFC_EV_CMD_DONE) |
+      (EVENT_ONE << `DFC_EV_P0_PARSE_ERR) | (EVENT_ONE << `DFC_EV_P1_PARSE_ERR);
+
+  // Stash occupancy, one byte per stage
+  localparam STAGE_SLOTS = DW / 8;
+  localparam STASH_COUNT_W = $clog2(`DFC_EX_STASH + 1);
+  localparam STASH_SUM_W = 7;
 
   localparam [DW-1:0] BUILD_WORD = {16'd0, LATENCY[7:0], DIRECTION[3:0], NUM_STAGES[3:0]};
   localparam CFG_GROUP = 0;
@@ -108,8 +122,13 @@ module dfc_regs #(
 
   // Statistics
   reg     [              DW-1:0] stat_count_reg   [0:`DFC_EV_W-1];
-  reg     [                 6:0] stash_used_reg;
-  reg     [                 6:0] stash_high_reg;
+  wire                           rst_tail;
+  wire    [       `DFC_EV_W-1:0] stat_take;
+  reg     [              DW-1:0] stash_stage_word;
+  reg     [     STASH_SUM_W-1:0] stash_sum;
+  reg     [              DW-1:0] stash_stage_reg;
+  reg     [     STASH_SUM_W-1:0] stash_used_reg;
+  reg     [     STASH_SUM_W-1:0] stash_high_reg;
   wire    [      `DFC_IRQ_W-1:0] irq_set;
 
   wire    [              DW-1:0] port_cfg_read    [          0:1];
@@ -202,15 +221,37 @@ module dfc_regs #(
       (w_data_reg[CFG_QUEUE+:`DFC_ACT_QUEUE_W] & write_mask[CFG_QUEUE+:`DFC_ACT_QUEUE_W]);
   assign new_dscp_color = (dscp_color_reg[aw_word_reg[1:0]] & ~write_mask) | (w_data_reg & write_mask);
 
+  // Ignore the units behind the ports until their reset copies have cleared
+  // them. The ingress events are taken from the first cycle after the reset.
+  dfc_reset_tail #(
+      .TAIL(`DFC_RST_TAIL)
+  ) u_tail (
+      .clk     (clk),
+      .rst     (rst),
+      .rst_tail(rst_tail)
+  );
+
+  assign stat_take = stat_evt & ~({`DFC_EV_W{rst_tail}} & BEHIND_EVENTS);
+
   // Interrupt sources
-  assign irq_set[`DFC_IRQ_P0_OVERFLOW] = stat_evt[`DFC_EV_P0_OVERFLOW];
-  assign irq_set[`DFC_IRQ_P1_OVERFLOW] = stat_evt[`DFC_EV_P1_OVERFLOW];
-  assign irq_set[`DFC_IRQ_CMD_ERR] = |stat_evt[`DFC_EV_COMMIT-1:`DFC_EV_CMD_ERR];
-  assign irq_set[`DFC_IRQ_EX_REFUSED] = stat_evt[`DFC_EV_EX_REFUSED];
-  assign irq_set[`DFC_IRQ_P0_FRAME_ERR] = stat_evt[`DFC_EV_P0_FRAME_ERR];
-  assign irq_set[`DFC_IRQ_P1_FRAME_ERR] = stat_evt[`DFC_EV_P1_FRAME_ERR];
-  assign irq_set[`DFC_IRQ_P0_PARSE_ERR] = stat_evt[`DFC_EV_P0_PARSE_ERR];
-  assign irq_set[`DFC_IRQ_P1_PARSE_ERR] = stat_evt[`DFC_EV_P1_PARSE_ERR];
+  assign irq_set[`DFC_IRQ_P0_OVERFLOW] = stat_take[`DFC_EV_P0_OVERFLOW];
+  assign irq_set[`DFC_IRQ_P1_OVERFLOW] = stat_take[`DFC_EV_P1_OVERFLOW];
+  assign irq_set[`DFC_IRQ_CMD_ERR] = |stat_take[`DFC_EV_COMMIT-1:`DFC_EV_CMD_ERR];
+  assign irq_set[`DFC_IRQ_EX_REFUSED] = stat_take[`DFC_EV_EX_REFUSED];
+  assign irq_set[`DFC_IRQ_P0_FRAME_ERR] = stat_take[`DFC_EV_P0_FRAME_ERR];
+  assign irq_set[`DFC_IRQ_P1_FRAME_ERR] = stat_take[`DFC_EV_P1_FRAME_ERR];
+  assign irq_set[`DFC_IRQ_P0_PARSE_ERR] = stat_take[`DFC_EV_P0_PARSE_ERR];
+  assign irq_set[`DFC_IRQ_P1_PARSE_ERR] = stat_take[`DFC_EV_P1_PARSE_ERR];
+
+  // Split the stash counts by stage and add them up
+  always @(*) begin
+    stash_stage_word = {DW{1'b0}};
+    stash_sum = {STASH_SUM_W{1'b0}};
+    for (index = 0; index < STAGE_SLOTS; index = index + 1) begin
+      stash_stage_word[8*index+:STASH_COUNT_W] = stash_stage[8*index+:STASH_COUNT_W];
+      stash_sum = stash_sum + {{(STASH_SUM_W - STASH_COUNT_W) {1'b0}}, stash_stage[8*index+:STASH_COUNT_W]};
+    end
+  end
 
   // Register writes
   always @(posedge clk) begin
@@ -269,17 +310,26 @@ module dfc_regs #(
       for (index = 0; index < `DFC_EV_W; index = index + 1) begin
         stat_count_reg[index] <= {DW{1'b0}};
       end
-      stash_used_reg <= 7'd0;
-      stash_high_reg <= 7'd0;
+      stash_stage_reg <= {DW{1'b0}};
+      stash_used_reg  <= {STASH_SUM_W{1'b0}};
+      stash_high_reg  <= {STASH_SUM_W{1'b0}};
     end else begin
       for (index = 0; index < `DFC_EV_W; index = index + 1) begin
-        if (stat_evt[index]) begin
+        if (stat_take[index]) begin
           stat_count_reg[index] <= stat_count_reg[index] + 1'b1;
         end
       end
-      stash_used_reg <= stash_used;
-      if (stash_used > stash_high_reg) begin
-        stash_high_reg <= stash_used;
+
+      // Read the stash levels as after reset while the stages still clear
+      if (rst_tail) begin
+        stash_stage_reg <= {DW{1'b0}};
+        stash_used_reg  <= {STASH_SUM_W{1'b0}};
+      end else begin
+        stash_stage_reg <= stash_stage_word;
+        stash_used_reg  <= stash_sum;
+        if (stash_sum > stash_high_reg) begin
+          stash_high_reg <= stash_sum;
+        end
       end
     end
   end
@@ -319,8 +369,9 @@ module dfc_regs #(
       ADDR_DSCP_COLOR, ADDR_DSCP_COLOR + 1, ADDR_DSCP_COLOR + 2, ADDR_DSCP_COLOR + 3: begin
         read_word = dscp_color_reg[read_addr[1:0]];
       end
-      ADDR_STASH_USED: read_word[6:0] = stash_used_reg;
-      ADDR_STASH_HIGH: read_word[6:0] = stash_high_reg;
+      ADDR_STASH_USED: read_word[STASH_SUM_W-1:0] = stash_used_reg;
+      ADDR_STASH_HIGH: read_word[STASH_SUM_W-1:0] = stash_high_reg;
+      ADDR_STASH_STAGE: read_word = stash_stage_reg;
       default: begin
         for (index = 0; index < `DFC_EV_W; index = index + 1) begin
           if (read_addr == stat_addr(index)) begin

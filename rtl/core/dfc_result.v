@@ -25,6 +25,7 @@ module dfc_result (
 
   localparam QUEUE_W = `DFC_ACT_QUEUE_W;
 
+  wire                  rst_tail;
   reg                   res_valid_reg;
   reg  [`DFC_RES_W-1:0] res_data_reg;
   reg  [`DFC_RES_W-1:0] record;
@@ -98,12 +99,23 @@ module dfc_result (
     record[`DFC_RES_EPOCH] = in_meta[`DFC_META_EPOCH];
   end
 
+  // Drop what the post section sends until its own reset copy has cleared
+  // it. A header taken before a short reset can still leave the post delay
+  // line in the cycle after the reset.
+  dfc_reset_tail #(
+      .TAIL(`DFC_RST_TAIL)
+  ) u_tail (
+      .clk     (clk),
+      .rst     (rst),
+      .rst_tail(rst_tail)
+  );
+
   // Result register
   always @(posedge clk) begin
     if (rst) begin
       res_valid_reg <= 1'b0;
     end else begin
-      res_valid_reg <= in_valid;
+      res_valid_reg <= in_valid && !rst_tail;
     end
   end
 

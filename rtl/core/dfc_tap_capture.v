@@ -43,9 +43,13 @@ module dfc_tap_capture #(
   reg                        err_reg;
   reg  [        COUNT_W-1:0] count0_reg;
 
-  // True length of the frame so far
+  // True length of the frame so far, one beat behind the tap
+  reg                        beat_reg;
+  reg                        start_reg;
+  reg  [        COUNT_W-1:0] count_reg;
   reg  [          LEN_W-1:0] len_reg;
   reg                        owed_reg;
+  reg                        end_due_reg;
   wire [            LEN_W:0] len_sum;
   wire [          LEN_W-1:0] len_next;
 
@@ -54,6 +58,8 @@ module dfc_tap_capture #(
   wire [     `DFC_TAP_W-1:0] beat_data;
   wire [        COUNT_W-1:0] beat_count;
   wire [`DFC_META_WIN_W-1:0] win;
+  wire                       beat_partial;
+  wire                       beat_err;
   wire                       frame_err;
 
   // Clear bytes that are not kept
@@ -106,13 +112,17 @@ module dfc_tap_capture #(
     end
   end
 
+  // Flag a window beat that is partly kept but not the last, as tuser does
+  assign beat_partial = !s_tlast && !(&s_tkeep);
+  assign beat_err = s_tuser || beat_partial;
+
   // Hold the first beat
   always @(posedge clk) begin
     if (frame_start) begin
       beat0_reg  <= beat_data;
       ts_reg     <= time_ns;
       seq_reg    <= seq_count_reg;
-      err_reg    <= s_tuser;
+      err_reg    <= beat_err;
       count0_reg <= beat_count;
     end
   end
@@ -120,7 +130,7 @@ module dfc_tap_capture #(
   // Assemble the finished header
   assign hdr_data = frame_start ? {{`DFC_TAP_W{1'b0}}, beat_data} : {beat_data, beat0_reg};
   assign win = frame_start ? {1'b0, beat_count} : {1'b0, count0_reg} + {1'b0, beat_count};
-  assign frame_err = frame_start ? s_tuser : (err_reg || s_tuser);
+  assign frame_err = frame_start ? beat_err : (err_reg || beat_err);
 
   assign hdr_meta[`DFC_META_PORT] = PORT;
   assign hdr_meta[`DFC_META_EPOCH] = 1'b0;
@@ -132,13 +142,20 @@ module dfc_tap_capture #(
   assign hdr_meta[`DFC_META_LEN+:`DFC_LEN_W] = s_tlast ? {{(`DFC_LEN_W - `DFC_META_WIN_W) {1'b0}}, win} : {`DFC_LEN_W{1'b0}};
   assign hdr_meta[`DFC_META_LEN_EST] = 1'b0;
 
-  // Count kept bytes to the end of the frame
-  assign len_sum = {1'b0, len_reg} + {{(LEN_W + 1 - COUNT_W) {1'b0}}, beat_count};
-  assign len_next = first_beat ? {{(LEN_W - COUNT_W) {1'b0}}, beat_count} :
+  // Register each beat's count and add it up in the next cycle. The tap
+  // arrives late in the cycle and left too little time for the add.
+  always @(posedge clk) begin
+    beat_reg  <= s_tvalid;
+    start_reg <= first_beat;
+    count_reg <= beat_count;
+  end
+
+  assign len_sum = {1'b0, len_reg} + {{(LEN_W + 1 - COUNT_W) {1'b0}}, count_reg};
+  assign len_next = start_reg ? {{(LEN_W - COUNT_W) {1'b0}}, count_reg} :
       len_sum[LEN_W] ? LEN_MAX : len_sum[LEN_W-1:0];
 
   always @(posedge clk) begin
-    if (s_tvalid) begin
+    if (beat_reg) begin
       len_reg <= len_next;
     end
   end
@@ -154,7 +171,16 @@ module dfc_tap_capture #(
     end
   end
 
-  assign frame_end = s_tvalid && s_tlast && owed_reg && !rst;
+  // Report the end once the last beat is added, a cycle after its tlast
+  always @(posedge clk) begin
+    if (rst) begin
+      end_due_reg <= 1'b0;
+    end else begin
+      end_due_reg <= s_tvalid && s_tlast && owed_reg;
+    end
+  end
+
+  assign frame_end = end_due_reg && !rst;
   assign frame_len = len_next;
 
   // Header still open for the commit check

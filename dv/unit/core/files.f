@@ -20,6 +20,7 @@ dv/checkers/dfc_update_mover_checker.sv
 dv/checkers/dfc_ingress_checker.sv
 dv/checkers/dfc_update_hop_checker.sv
 dv/checkers/dfc_core_checker.sv
+dv/checkers/dfc_regs_checker.sv
 dv/checkers/dfc_axil_checker.sv
 dv/checkers/dfc_axis_checker.sv
 dv/unit/core/tb_core.sv

@@ -15,7 +15,7 @@ module tb_core;
   localparam int STAGES[INSTANCES] = '{4, 1};
   localparam int RULES[INSTANCES] = '{1024, 512};
   localparam int BUCKETS[INSTANCES] = '{1024, 512};
-  localparam int LATENCY[INSTANCES] = '{60, 33};
+  localparam int LATENCY[INSTANCES] = '{64, 34};
   localparam string NAME[INSTANCES] = '{"rx", "tx"};
 
   // Identification, version 1.0
@@ -34,6 +34,8 @@ module tb_core;
   localparam logic [11:0] REG_P1_STARTED = 12'h120;
   localparam logic [11:0] REG_CMD_DONE = 12'h140;
   localparam logic [11:0] REG_COMMITS = 12'h160;
+  localparam logic [11:0] REG_STASH_USED = 12'h168;
+  localparam logic [11:0] REG_STASH_STAGE = 12'h170;
   localparam logic [11:0] REG_UNLISTED = 12'h0FC;
 
   typedef logic [7:0] byte_t;
@@ -54,6 +56,7 @@ module tb_core;
   logic            por;
   logic            rst              [INSTANCES];
   logic    [ 63:0] time_ns;
+  logic    [ 63:0] time_before;
   logic            time_held = 1'b0;
   int              cycle = 0;
 
@@ -116,7 +119,6 @@ module tb_core;
   int              frame_errors     [INSTANCES] [PORTS];
   int              results_seen     [INSTANCES];
   int              failures = 0;
-  int              checker_failures;
 
   // DUT
   dfc_top u_dut (
@@ -201,58 +203,6 @@ module tb_core;
       .tx_irq           (irq[1])
   );
 
-  // Failure counts of the unit checkers in both cores
-  localparam int BANKS = 4;
-
-  int unit_failures[INSTANCES];
-  int stage_failures[INSTANCES][STAGES[0]];
-  int bank_failures[INSTANCES][BANKS];
-
-  assign unit_failures[0] = u_dut.u_rx_core.u_parser.u_parser_checker.failures +
-      u_dut.u_rx_core.u_compress.u_compress_checker.failures +
-      u_dut.u_rx_core.u_rss.u_rss_checker.failures +
-      u_dut.u_rx_core.u_cntmtr.u_cntmtr_checker.failures +
-      u_dut.u_rx_core.u_cntmtr.u_meter.u_meter_checker.failures +
-      u_dut.u_rx_core.u_update.u_update_checker.failures +
-      u_dut.u_rx_core.u_update.u_exact.u_mover.u_mover_checker.failures +
-      u_dut.u_rx_core.u_cmp_hop.u_update_hop_checker.failures +
-      u_dut.u_rx_core.u_post_hop.u_update_hop_checker.failures;
-  assign unit_failures[1] = u_dut.u_tx_core.u_parser.u_parser_checker.failures +
-      u_dut.u_tx_core.u_compress.u_compress_checker.failures +
-      u_dut.u_tx_core.u_rss.u_rss_checker.failures +
-      u_dut.u_tx_core.u_cntmtr.u_cntmtr_checker.failures +
-      u_dut.u_tx_core.u_cntmtr.u_meter.u_meter_checker.failures +
-      u_dut.u_tx_core.u_update.u_update_checker.failures +
-      u_dut.u_tx_core.u_update.u_exact.u_mover.u_mover_checker.failures +
-      u_dut.u_tx_core.u_cmp_hop.u_update_hop_checker.failures +
-      u_dut.u_tx_core.u_post_hop.u_update_hop_checker.failures;
-
-  for (genvar stage = 0; stage < STAGES[0]; stage++) begin : g_stage_failures
-    assign stage_failures[0][stage] =
-        u_dut.u_rx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
-        u_dut.u_rx_core.g_stage[stage].u_stage.u_hop.u_update_hop_checker.failures +
-        u_dut.u_rx_core.g_stage[stage].u_stage.u_exact.u_checker.failures +
-        u_dut.u_rx_core.g_stage[stage].u_stage.u_wcam.u_dfc_wcam_checker.failures +
-        u_dut.u_rx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
-    if (stage < STAGES[1]) begin : g_tx
-      assign stage_failures[1][stage] =
-          u_dut.u_tx_core.g_stage[stage].u_stage.u_keybuild.u_keybuild_checker.failures +
-          u_dut.u_tx_core.g_stage[stage].u_stage.u_hop.u_update_hop_checker.failures +
-          u_dut.u_tx_core.g_stage[stage].u_stage.u_exact.u_checker.failures +
-          u_dut.u_tx_core.g_stage[stage].u_stage.u_wcam.u_dfc_wcam_checker.failures +
-          u_dut.u_tx_core.g_stage[stage].u_stage.u_resolve.u_resolve_checker.failures;
-    end else begin : g_tx_none
-      assign stage_failures[1][stage] = 0;
-    end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_failures
-    assign bank_failures[0][bank] =
-        u_dut.u_rx_core.u_cntmtr.g_bank[bank].u_bank.u_counter_bank_checker.failures;
-    assign bank_failures[1][bank] =
-        u_dut.u_tx_core.u_cntmtr.g_bank[bank].u_bank.u_counter_bank_checker.failures;
-  end
-
   // Clock
   always #5 clk = !clk;
 
@@ -260,9 +210,8 @@ module tb_core;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle >= WATCHDOG_CYCLES) begin
-      $error("watchdog: no finish after %0d cycles", cycle);
       $display("TEST FAILED");
-      $finish;
+      $fatal(1, "watchdog: no finish after %0d cycles", cycle);
     end
   end
 
@@ -286,6 +235,12 @@ module tb_core;
       record[91:80] = default_queue[inst][port];
     end
     return record;
+  endfunction
+
+  // A window beat flags the frame with tuser, or when it is partly kept and
+  // not the last
+  function automatic logic window_error(int inst, int port);
+    return tap_user[inst][port] || (!tap_last[inst][port] && tap_keep[inst][port] != '1);
   endfunction
 
   // Model one instance for the cycle just sampled
@@ -347,8 +302,8 @@ module tb_core;
         started[inst][port]++;
         open_header[inst][port] = '{
             seq: seq_count[inst][port],
-            frame_err: tap_user[inst][port],
-            ts: time_ns
+            frame_err: window_error(inst, port),
+            ts: time_before
         };
         seq_count[inst][port]++;
         capturing[inst][port] = !tap_last[inst][port];
@@ -357,7 +312,7 @@ module tb_core;
           done_header[inst][port] = open_header[inst][port];
         end
       end else if (capturing[inst][port]) begin
-        open_header[inst][port].frame_err |= tap_user[inst][port];
+        open_header[inst][port].frame_err |= window_error(inst, port);
         capturing[inst][port]   = 1'b0;
         done_valid[inst][port]  = 1'b1;
         done_header[inst][port] = open_header[inst][port];
@@ -411,6 +366,9 @@ module tb_core;
         $error("%s: a port is ready or valid during reset", NAME[inst]);
       end
     end
+
+    // A frame takes the time of the cycle before its first beat
+    time_before = time_ns;
   end
 
   // Build an IPv4 UDP frame of LENGTH bytes
@@ -457,8 +415,10 @@ module tb_core;
     while (frame.size() < length) frame.push_back(byte_t'($urandom));
   endfunction
 
-  // Drive one frame on a tap, one beat per cycle
-  task automatic send_frame(int inst, int port, int length, logic error);
+  // Drive one frame on a tap, one beat per cycle. Beat SHORT_BEAT, if any,
+  // keeps only its low SHORT_KEEP bytes.
+  task automatic send_frame(int inst, int port, int length, logic error, int short_beat = -1,
+                            int short_keep = 40);
     byte_t frame[$];
     int beats;
     build_frame(frame, length, started[inst][port]);
@@ -470,7 +430,7 @@ module tb_core;
       tap_user[inst][port]  = error && (beat == 0);
       for (int lane = 0; lane < 64; lane++) begin
         int index = 64 * beat + lane;
-        tap_keep[inst][port][lane] = (index < length);
+        tap_keep[inst][port][lane] = (index < length) && (beat != short_beat || lane < short_keep);
         tap_data[inst][port][8*lane+:8] = (index < length) ? frame[index] : byte_t'($urandom);
       end
     end
@@ -643,7 +603,8 @@ module tb_core;
     single_beat_command(inst, `DFC_OP_COMMIT, beat);
   endtask
 
-  // Return just before the cycle whose time is WHEN
+  // Return just before the cycle whose time is WHEN. A frame sent next
+  // starts in that cycle and is stamped WHEN - 3.
   task automatic wait_time(logic [63:0] when);
     do @(negedge clk); while (time_ns + 64'd3 < when);
     if (time_ns + 64'd3 != when) begin
@@ -662,25 +623,25 @@ module tb_core;
       commit_command(1, 16'h0C02, switch_time);
       begin
         tap_traffic(0, 0, 3);
-        wait_time(switch_time);
+        wait_time(switch_time + 64'd3);
         send_frame(0, 0, 64, 1'b0);
         tap_traffic(0, 0, 3);
       end
       begin
         tap_traffic(0, 1, 3);
-        wait_time(switch_time - 64'd3);
+        wait_time(switch_time);
         send_frame(0, 1, 130, 1'b0);
         tap_traffic(0, 1, 3);
       end
       begin
         tap_traffic(1, 0, 3);
-        wait_time(switch_time - 64'd3);
+        wait_time(switch_time);
         send_frame(1, 0, 64, 1'b0);
         tap_traffic(1, 0, 3);
       end
       begin
         tap_traffic(1, 1, 3);
-        wait_time(switch_time);
+        wait_time(switch_time + 64'd3);
         send_frame(1, 1, 150, 1'b0);
         tap_traffic(1, 1, 3);
       end
@@ -731,9 +692,9 @@ module tb_core;
           @(negedge clk);
           held_cycles++;
           if (held_cycles > HELD_COMMIT_CYCLES) begin
-            $error("commit not completed %0d cycles after the time bus stopped at T", held_cycles);
             $display("TEST FAILED");
-            $finish;
+            $fatal(1, "commit not completed %0d cycles after the time bus stopped at T",
+                   held_cycles);
           end
         end
         $display("commits completed %0d cycles after the time bus stopped", held_cycles);
@@ -809,6 +770,43 @@ module tb_core;
           failures++;
           $error("rx: ID reads %h in the first cycle after reset", id);
         end
+      end
+    join
+  endtask
+
+  // Partly kept beats inside and past the capture window
+  task automatic partial_keep_phase(int inst);
+    fork
+      begin
+        // First or second beat partly kept and not the last: frame error
+        send_frame(inst, 0, 200, 1'b0, 0);
+        send_frame(inst, 0, 200, 1'b0, 1, 63);
+        send_frame(inst, 0, 150, 1'b0, 1, 1);
+        // Partly kept last beat in the window: no error
+        send_frame(inst, 0, 100, 1'b0);
+        send_frame(inst, 0, 60, 1'b0);
+      end
+      begin
+        // Partly kept beat past the window: no error
+        send_frame(inst, 1, 250, 1'b0, 2);
+        send_frame(inst, 1, 300, 1'b0, 3, 8);
+        send_frame(inst, 1, 64, 1'b0);
+      end
+    join
+  endtask
+
+  // One-cycle reset while headers of both ports are in the pipeline
+  task automatic short_reset_phase();
+    fork
+      tap_traffic(0, 0, 16);
+      tap_traffic(0, 1, 16);
+      tap_traffic(1, 0, 4);
+      begin
+        repeat (LATENCY[0] / 2 + 20) @(negedge clk);
+        $display("rx: one-cycle reset at cycle %0d, %0d results due", cycle, expected[0].size());
+        rst[0] = 1'b1;
+        @(negedge clk);
+        rst[0] = 1'b0;
       end
     join
   endtask
@@ -902,6 +900,8 @@ module tb_core;
       expect_reg(inst, REG_SIZES, {16'(BUCKETS[inst]), 16'(RULES[inst])}, "SIZES");
       expect_reg(inst, REG_VXLAN_PORT, 32'd4789, "VXLAN_PORT");
       expect_reg(inst, REG_UNLISTED, 32'd0, "unlisted offset");
+      expect_reg(inst, REG_STASH_USED, 32'd0, "STASH_USED");
+      expect_reg(inst, REG_STASH_STAGE, 32'd0, "STASH_STAGE");
     end
 
     // Frames with the reset configuration
@@ -996,6 +996,17 @@ module tb_core;
     held_time_commit();
     drain();
 
+    // Receive reset for one cycle in mid-traffic
+    $display("one-cycle receive reset in mid-traffic");
+    short_reset_phase();
+    drain();
+    expect_reg(0, REG_STASH_STAGE, 32'd0, "STASH_STAGE after reset");
+
+    // Partly kept beats
+    $display("partly kept beats");
+    for (int inst = 0; inst < INSTANCES; inst++) partial_keep_phase(inst);
+    drain();
+
     // Statistics
     $display("statistics");
     for (int inst = 0; inst < INSTANCES; inst++) check_statistics(inst);
@@ -1016,25 +1027,15 @@ module tb_core;
     for (int inst = 0; inst < INSTANCES; inst++) begin
       $display("%s: %0d results checked", NAME[inst], results_seen[inst]);
     end
-    checker_failures = u_dut.rx_axil_checker.failures + u_dut.tx_axil_checker.failures +
-        u_dut.rx_cmd_checker.failures + u_dut.rx_cpl_checker.failures +
-        u_dut.rx_res_checker.failures + u_dut.tx_cmd_checker.failures +
-        u_dut.tx_cpl_checker.failures + u_dut.tx_res_checker.failures +
-        u_dut.u_rx_core.u_core_checker.failures +
-        u_dut.u_tx_core.u_core_checker.failures +
-        u_dut.u_rx_core.u_ingress.u_ingress_checker.failures +
-        u_dut.u_tx_core.u_ingress.u_ingress_checker.failures;
-    foreach (unit_failures[inst]) checker_failures += unit_failures[inst];
-    foreach (stage_failures[inst, stage]) checker_failures += stage_failures[inst][stage];
-    foreach (bank_failures[inst, bank]) checker_failures += bank_failures[inst][bank];
-    $display("%0d assertion failures in the checkers", checker_failures);
-    failures += checker_failures;
-    if (failures == 0 && results_seen[0] > 0 && results_seen[1] > 0) begin
+    $display("%0d errors in the testbench, %0d assertion failures in the checkers", failures,
+             dfc_check_pkg::failures);
+    if (failures == 0 && dfc_check_pkg::failures == 0 && results_seen[0] > 0 &&
+        results_seen[1] > 0) begin
       $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
+      $finish;
     end
-    $finish;
+    $display("TEST FAILED");
+    $fatal(1, "tb_core: %0d errors, %0d assertion failures", failures, dfc_check_pkg::failures);
   end
 
 endmodule
