@@ -1,13 +1,27 @@
 // Key build checker
 
-module dfc_keybuild_checker (
-    input logic clk,
-    input logic rst,
-    input logic lookup,
-    input logic upd,
-    input logic out_lookup,
-    input logic out_upd
+`include "dfc_defs.vh"
+
+module dfc_keybuild_checker #(
+    parameter int STAGE = 0,
+    // Registers ahead of the keybuild input (stage cycle 0): the parser,
+    // compress and the stages before it on the lookup path, and at least the
+    // engine's bus register and the stage hop on the update bus
+    parameter int LOOKUP_OFFSET = `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * STAGE,
+    parameter int UPDATE_OFFSET = 2
+) (
+    input logic       clk,
+    input logic       rst_port,
+    input logic       rst,
+    input logic [1:0] rst_profiles,
+    input logic       lookup,
+    input logic       upd,
+    input logic       out_lookup,
+    input logic       out_upd
 );
+
+  localparam int UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
+  localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
   int failures = 0;
 
@@ -15,6 +29,54 @@ module dfc_keybuild_checker (
   endclocking
 
   default disable iff (rst);
+
+  // Count a failure here and in the shared package
+  function automatic void fail();
+    failures++;
+    dfc_check_pkg::count_failure();
+  endfunction
+
+  // Reset copies
+  if (UNIT_DEPTH > LOOKUP_OFFSET || UNIT_DEPTH > UPDATE_OFFSET) begin : g_unit_depth
+    $error(
+        "keybuild: reset copy depth %0d exceeds the offset %0d or %0d",
+        UNIT_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  if (GROUP_DEPTH > LOOKUP_OFFSET || GROUP_DEPTH > UPDATE_OFFSET) begin : g_group_depth
+    $error(
+        "keybuild: profile reset depth %0d exceeds the offset %0d or %0d",
+        GROUP_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  int unsigned cycles = 0;
+
+  always_ff @(posedge clk) begin
+    if (cycles <= GROUP_DEPTH) cycles <= cycles + 1;
+  end
+
+  unit_reset_copy :
+  assert property (disable iff (1'b0) (cycles >= UNIT_DEPTH) |-> rst == $past(rst_port, UNIT_DEPTH))
+  else begin
+    fail();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, UNIT_DEPTH);
+  end
+
+  profile_reset_copies :
+  assert property (disable iff (1'b0) (cycles >= GROUP_DEPTH) |-> rst_profiles == {2{$past(
+      rst_port, GROUP_DEPTH
+  )}})
+  else begin
+    fail();
+    $error("%m: profile reset copies %b are not the port reset of %0d cycles before", rst_profiles,
+           GROUP_DEPTH);
+  end
 
   // Input history, cleared by reset as the markers are
   logic [1:0] lookup_history;
@@ -34,17 +96,21 @@ module dfc_keybuild_checker (
   markers_follow_input :
   assert property ((out_lookup == lookup_history[1]) && (out_upd == upd_history[1]))
   else begin
-    failures++;
+    fail();
     $error("%m: output markers lookup %0b upd %0b do not follow the inputs", out_lookup, out_upd);
   end
 
 endmodule
 
-bind dfc_keybuild dfc_keybuild_checker u_keybuild_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .lookup    (lookup),
-    .upd       (upd),
-    .out_lookup(out_lookup),
-    .out_upd   (out_upd)
+bind dfc_keybuild dfc_keybuild_checker #(
+    .STAGE(STAGE)
+) u_keybuild_checker (
+    .clk         (clk),
+    .rst_port    (rst),
+    .rst         (rst_unit),
+    .rst_profiles(rst_profiles),
+    .lookup      (lookup),
+    .upd         (upd),
+    .out_lookup  (out_lookup),
+    .out_upd     (out_upd)
 );

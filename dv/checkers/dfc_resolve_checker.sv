@@ -3,9 +3,16 @@
 `include "dfc_defs.vh"
 
 module dfc_resolve_checker #(
-    parameter int STAGE = 0
+    parameter int STAGE = 0,
+    // Registers ahead of the resolve input (stage cycle 6): the parser,
+    // compress and the stages before it on the lookup path, and at least the
+    // engine's bus register and the stage hop on the update bus
+    parameter int LOOKUP_OFFSET = `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * STAGE +
+        `DFC_KB_LAT + `DFC_WC_LAT,
+    parameter int UPDATE_OFFSET = 2
 ) (
     input logic clk,
+    input logic rst_port,
     input logic rst,
 
     input logic                 lookup,
@@ -35,6 +42,7 @@ module dfc_resolve_checker #(
 
   localparam int LAT = `DFC_RSV_LAT;
   localparam int GROUPS = `DFC_GROUPS;
+  localparam int UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
 
   int failures = 0;
 
@@ -42,6 +50,35 @@ module dfc_resolve_checker #(
   endclocking
 
   default disable iff (rst);
+
+  // Count a failure here and in the shared package
+  function automatic void fail();
+    failures++;
+    dfc_check_pkg::count_failure();
+  endfunction
+
+  // Reset copy
+  if (UNIT_DEPTH > LOOKUP_OFFSET || UNIT_DEPTH > UPDATE_OFFSET) begin : g_unit_depth
+    $error(
+        "resolve: reset copy depth %0d exceeds the offset %0d or %0d",
+        UNIT_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  int unsigned cycles = 0;
+
+  always_ff @(posedge clk) begin
+    if (cycles <= UNIT_DEPTH) cycles <= cycles + 1;
+  end
+
+  unit_reset_copy :
+  assert property (disable iff (1'b0) (cycles >= UNIT_DEPTH) |-> rst == $past(rst_port, UNIT_DEPTH))
+  else begin
+    fail();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, UNIT_DEPTH);
+  end
 
   // Input history
   logic [      LAT-1:0] lookup_history;
@@ -74,7 +111,7 @@ module dfc_resolve_checker #(
   markers_follow_lookup :
   assert property (lookup_markers == lookup_history[2:0])
   else begin
-    failures++;
+    fail();
     $error("%m: lookup markers %b do not follow the lookups %b", lookup_markers,
            lookup_history[2:0]);
   end
@@ -101,14 +138,14 @@ module dfc_resolve_checker #(
       (!taken_vis_we[0] || defaults[{1'b0, taken_group}] == taken_action) &&
       (!taken_vis_we[1] || defaults[{1'b1, taken_group}] == taken_action))
   else begin
-    failures++;
+    fail();
     $error("%m: default of group %0d is not the transferred action %h", taken_group, taken_action);
   end
 
   lookup_upd_exclusive :
   assert property (!(lookup && upd))
   else begin
-    failures++;
+    fail();
     $error("%m: lookup and upd set together at the input");
   end
 
@@ -117,7 +154,7 @@ module dfc_resolve_checker #(
   assert property (upd_ready == (upd_valid && upd_target == `DFC_TGT_RESOLVE &&
                                  upd_stage == STAGE[1:0] && upd))
   else begin
-    failures++;
+    fail();
     $error("%m: upd_ready %0b with valid %0b target %0d stage %0d marker %0b", upd_ready,
            upd_valid, upd_target, upd_stage, upd);
   end
@@ -125,21 +162,21 @@ module dfc_resolve_checker #(
   request_follows_ready :
   assert property (req_valid == ready_last)
   else begin
-    failures++;
+    fail();
     $error("%m: request not carried one cycle behind the handshake");
   end
 
   action_write_aligned :
   assert property (upd_ready && upd_op == `DFC_UOP_ACT_WRITE |-> upd_addr[1:0] == 2'b00)
   else begin
-    failures++;
+    fail();
     $error("%m: ACT_WRITE index %0d is not a multiple of 4", upd_addr[10:0]);
   end
 
   no_response :
   assert property (!upd_rsp_valid && upd_rsp_data == '0)
   else begin
-    failures++;
+    fail();
     $error("%m: response driven by a unit without read ops");
   end
 
@@ -147,7 +184,7 @@ module dfc_resolve_checker #(
   write_in_free_slot :
   assert property (write_actions |-> !ram_lookup)
   else begin
-    failures++;
+    fail();
     $error("%m: action write met a lookup at the RAM");
   end
 
@@ -156,7 +193,7 @@ module dfc_resolve_checker #(
   assert property (known_history[LAT-1] && !lookup_history[LAT-1] && ls_known |->
                    out_ls == ls_history[LAT-1])
   else begin
-    failures++;
+    fail();
     $error("%m: lookup state changed for a header not looked up here");
   end
 
@@ -165,7 +202,7 @@ module dfc_resolve_checker #(
   assert property (lookup_history[LAT-1] && out_ls[`DFC_LS_FATE+:2] == `DFC_FATE_DROP |->
                    !out_ls[`DFC_LS_ACTIVE])
   else begin
-    failures++;
+    fail();
     $error("%m: header still active after a drop");
   end
 
@@ -182,7 +219,7 @@ module dfc_resolve_checker #(
   empty_after_reset :
   assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> defaults_zero)
   else begin
-    failures++;
+    fail();
     $error("%m: a group default is not 0 right after reset");
   end
 
@@ -190,7 +227,7 @@ module dfc_resolve_checker #(
     view_copy_default :
     assert property (view_copy && !write_default |=> defaults[g] == defaults[GROUPS+g])
     else begin
-      failures++;
+      fail();
       $error("%m: default copies of group %0d differ after a view copy", g);
     end
   end
@@ -201,7 +238,8 @@ bind dfc_resolve dfc_resolve_checker #(
     .STAGE(STAGE)
 ) u_resolve_checker (
     .clk           (clk),
-    .rst           (rst),
+    .rst_port      (rst),
+    .rst           (rst_unit),
     .lookup        (lookup),
     .upd           (upd),
     .ls            (ls),

@@ -45,6 +45,31 @@ module dfc_keybuild #(
   localparam SFV_W = `DFC_SFV_W;
   localparam PORT_BYTES = 2;
 
+  // Reset copies, the unit's own and one for each epoch's profiles
+  wire       rst_unit;
+  wire [1:0] rst_profiles;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
+  genvar e;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_rst_profiles
+      dfc_reset_copy #(
+          .DEPTH(1)
+      ) u_rst_profiles (
+          .clk    (clk),
+          .rst_in (rst_unit),
+          .rst_out(rst_profiles[e])
+      );
+    end
+  endgenerate
+
   // Profiles, copy for epoch p at p * GROUPS + group
   wire    [2*GROUPS*PROF_W-1:0] profiles;
   wire                          write_profile;
@@ -98,7 +123,7 @@ module dfc_keybuild #(
       assign written = write_profile && upd_vis_we[COPY_EPOCH] && (upd_addr[GROUP_W-1:0] == GROUP[GROUP_W-1:0]);
 
       always @(posedge clk) begin
-        if (rst) begin
+        if (rst_profiles[COPY_EPOCH]) begin
           profile_reg <= {PROF_W{1'b0}};
         end else if (written) begin
           profile_reg <= upd_data[PROF_W-1:0];
@@ -113,7 +138,7 @@ module dfc_keybuild #(
 
   // Select the profile
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       lookup_reg <= 1'b0;
       upd_reg    <= 1'b0;
     end else begin
@@ -177,7 +202,7 @@ module dfc_keybuild #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       out_lookup_reg <= 1'b0;
       out_upd_reg    <= 1'b0;
       ex_en_reg      <= 1'b0;

@@ -47,6 +47,17 @@ module dfc_resolve #(
   localparam BANK_DEPTH = RULES / BANKS;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
 
+  // Reset copy
+  wire rst_unit;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
   // Action and lookup state fields
   localparam FATE_W = 2;
   localparam STAGE_W = 2;
@@ -69,7 +80,7 @@ module dfc_resolve #(
   wire                        write_default;
 
   // Group defaults, copy for epoch p at p * GROUPS + group
-  reg     [        ACT_W-1:0] default_reg    [0:2*GROUPS-1];
+  reg     [        ACT_W-1:0] default_reg     [0:2*GROUPS-1];
 
   // Cycle 1: action RAM access
   reg                         lookup_1_reg;
@@ -85,6 +96,8 @@ module dfc_resolve #(
   reg                         epoch_2_reg;
   reg     [      GROUP_W-1:0] group_2_reg;
   reg                         wc_hit_2_reg;
+  reg                         ex_hit_2_reg;
+  reg     [        ACT_W-1:0] ex_action_2_reg;
   reg     [   BANK_SEL_W-1:0] bank_2_reg;
   reg     [         LS_W-1:0] ls_2_reg;
   wire    [        ACT_W-1:0] wc_action;
@@ -111,7 +124,7 @@ module dfc_resolve #(
   assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       req_valid_reg <= 1'b0;
     end else begin
       req_valid_reg <= upd_ready;
@@ -134,7 +147,7 @@ module dfc_resolve #(
 
   // Group defaults, a write wins over a copy of the same group
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       for (g = 0; g < 2 * GROUPS; g = g + 1) begin
         default_reg[g] <= {ACT_W{1'b0}};
       end
@@ -155,7 +168,7 @@ module dfc_resolve #(
 
   // Register the stage inputs
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       lookup_1_reg <= 1'b0;
       lookup_2_reg <= 1'b0;
       lookup_3_reg <= 1'b0;
@@ -199,18 +212,21 @@ module dfc_resolve #(
     );
   end
 
+  // The exact result arrives in cycle 1, beside the action RAM read
   always @(posedge clk) begin
-    epoch_2_reg  <= epoch_1_reg;
-    group_2_reg  <= group_1_reg;
-    wc_hit_2_reg <= wc_hit_1_reg;
-    bank_2_reg   <= wc_index_1_reg[BANK_SEL_W-1:0];
-    ls_2_reg     <= ls_1_reg;
+    epoch_2_reg     <= epoch_1_reg;
+    group_2_reg     <= group_1_reg;
+    wc_hit_2_reg    <= wc_hit_1_reg;
+    bank_2_reg      <= wc_index_1_reg[BANK_SEL_W-1:0];
+    ls_2_reg        <= ls_1_reg;
+    ex_hit_2_reg    <= ex_hit;
+    ex_action_2_reg <= ex_action;
   end
 
   // Exact hit, then wildcard hit, then the group default
   assign wc_action = bank_rdata[ACT_W*bank_2_reg+:ACT_W];
   assign default_action = default_reg[{epoch_2_reg, group_2_reg}];
-  assign action_next = ex_hit ? ex_action : (wc_hit_2_reg ? wc_action : default_action);
+  assign action_next = ex_hit_2_reg ? ex_action_2_reg : (wc_hit_2_reg ? wc_action : default_action);
 
   always @(posedge clk) begin
     action_3_reg <= action_next;

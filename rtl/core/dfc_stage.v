@@ -54,6 +54,17 @@ module dfc_stage #(
   localparam INDEX_W = 11;
   localparam CARRY_W = `DFC_META_W + `DFC_HV_W + `DFC_CLS_W;
 
+  // Reset copy of the carry pipes
+  wire rst_glue;
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_glue (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_glue)
+  );
+
   // Header carried beside the units
   reg     [                LAT-1:0] valid_pipe_reg;
   reg     [                LAT-1:0] upd_pipe_reg;
@@ -244,7 +255,7 @@ module dfc_stage #(
 
   // Carry meta, hv, cls and ls to their taps
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_glue) begin
       valid_pipe_reg  <= {LAT{1'b0}};
       upd_pipe_reg    <= {LAT{1'b0}};
       lookup_pipe_reg <= {(RSV_AT - WC_AT) {1'b0}};
