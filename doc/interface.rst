@@ -26,7 +26,7 @@ Segments (64 rules each)    16 + 2    8 + 2
 Exact buckets per table     1,024     512
 Exact places per stage      8,192     4,096
 Stash entries per stage     16        16
-L (cycles)                  60        33
+L (cycles)                  64        34
 ==========================  ========  =========
 
 Ports
@@ -72,9 +72,17 @@ consecutive cycles. A gap between them delays the header by the gap.
 
 The block captures the first 128 bytes of each frame (two beats). The header
 is complete in the cycle of its second beat, or of a ``tlast`` on the first
-beat. The timestamp is ``time_ns`` in the cycle of the first beat. The error
-flag is the OR of ``tuser`` over the captured beats. Bytes whose ``tkeep`` bit
-is 0 and bytes past the end of the frame read as 0.
+beat. Bytes whose ``tkeep`` bit is 0 and bytes past the end of the frame read
+as 0.
+
+The block registers ``time_ns`` once, and every time it uses is the value of
+the cycle before. The timestamp of a frame is ``time_ns`` in the cycle before
+its first beat.
+
+The error flag is set when a captured beat has ``tuser`` set, or when a
+captured beat that is not the frame's last beat does not have all 64 ``tkeep``
+bits set. A last beat may be partly kept. Beats after the window never set the
+flag, and their kept bytes count toward the true length.
 
 Each port has a header queue four deep. A header completed in cycle *c*
 enters its queue in cycle *c* + 1, unless four headers of that port are
@@ -502,9 +510,10 @@ its timestamp. Set T far enough ahead (a few microseconds) for the ring to
 reach the commit. While it is armed, a header accepted
 with a timestamp at or after T (a timestamp equal to T included) gets the
 shadow epoch, and an earlier one the active epoch, whichever port it came
-from and whatever its slot. Once ``time_ns`` has reached T and no header with
-a timestamp before T is waiting or being captured on either port, the shadow
-epoch becomes the active one. After L more cycles no header of the old epoch
+from and whatever its slot. ``time_ns`` has reached T in the first cycle in
+which its value of the previous cycle is at or above T. Once it has, and no
+header with a timestamp before T is waiting or being captured on either port,
+the shadow epoch becomes the active one. After L more cycles no header of the old epoch
 is left. The block then copies the new active view into the shadow view in
 every table in one cycle, moves each stash entry into a free way of its
 buckets where one exists, and gives the commit's completion. The move-back
@@ -624,6 +633,8 @@ Offset  Name           Kind  Reset     Fields
 0x164   EX_REFUSED     RO    0         inserts refused with STASH_FULL
 0x168   STASH_USED     RO    0         [6:0] stash entries in use, all stages
 0x16C   STASH_HIGH     RO    0         [6:0] largest STASH_USED since reset
+0x170   STASH_STAGE    RO    0         stash entries in use in stage *s* at
+                                       [8s+4:8s], 0 for stages the instance lacks
 ======  =============  ====  ========  ==============================================
 
 Statistics are 32-bit counters that wrap.

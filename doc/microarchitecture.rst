@@ -81,6 +81,27 @@ Unit ports
 Clock ``clk`` and synchronous active-high ``rst`` go to every unit. Buses are
 named after the ``DFC_`` width macros.
 
+dfc_core
+~~~~~~~~
+
+``dfc_core`` passes the instance's reset to every unit unchanged. The
+port-facing units (``dfc_ingress``, ``dfc_regs``, ``dfc_result`` and the
+command front end of ``dfc_update``) use it as it is, and every unit behind
+them registers its own copy. A copy clears its unit one or two cycles after
+the port, so each port-facing unit ignores what a unit behind it sends while
+``rst`` is high and for ``DFC_RST_TAIL`` cycles after it falls
+(``dfc_reset_tail``). The ingress events and the tap capture are not
+delayed, so a frame that starts in the first cycle after the reset is
+counted and captured.
+
+``time_ns`` passes one register (``time_reg``, no reset) at the core's
+boundary, and every user takes that register: the timestamp and the commit
+compare of the ingress, and the time input of ``dfc_cntmtr``. The taps have
+no register in front of the capture flops.
+
+``stash_stage`` carries the ``stash_count`` of stage *s* in bits [8s+4:8s]
+to ``dfc_regs``, with zeros for the stages the instance lacks.
+
 dfc_ingress
 ~~~~~~~~~~~
 
@@ -88,7 +109,7 @@ dfc_ingress
 Port                                   Dir  Use
 =====================================  ===  ================================================
 por                                    in   power-on reset of the frame trackers
-time_ns[63:0]                          in   time bus
+time_ns[63:0]                          in   time bus, from ``time_reg``
 s_port0_* , s_port1_*                  in   taps (tvalid, tdata, tkeep, tlast, tuser)
 commit_valid, commit_time[63:0]        in   arm a commit (pulse)
 commit_switch                          out  new epoch became active (pulse)
@@ -103,16 +124,23 @@ end_len0[13:0], end_len1[13:0]         out  true length of that frame
 
 The slot position counter is 0 in the first cycle after ``rst`` falls. The
 frame trackers are cleared by ``por`` only and follow the taps through
-``rst``.
+``rst``. A commit request from the update engine is ignored while
+``rst`` is high and for ``DFC_RST_TAIL`` cycles after it.
+
+A window beat that is not the frame's last and has a ``tkeep`` bit clear sets
+the header's frame error flag, in the same way as ``tuser``.
 
 Each tap capture counts the kept bytes of every beat of its frame, saturated
-at 16,383. A header that is pushed into its queue and whose frame goes on past
-the window (``meta`` ended-in-window clear) makes the frame owe an end report.
-In the cycle after the frame's ``tlast`` beat, ``end_valid`` pulses for that
-port with the count in ``end_len``. A reset clears the debt, so a frame whose
-``tlast`` comes after a reset reports nothing. Refused headers and frames that
-end in the window owe nothing, and a header with the error flag owes a report
-like any other.
+at 16,383. The count of a beat is registered and added to the frame's length
+in the next cycle. The taps arrive 800 ps into the cycle, and with the add
+in front of the length register the path had 285 ps to spare, less than a
+tenth of the period. A header that is pushed into its queue and whose frame
+goes on past the window (``meta`` ended-in-window clear) makes the frame owe
+an end report. Two cycles after the frame's ``tlast`` beat, ``end_valid``
+pulses for that port with the count in ``end_len``. A reset clears the debt,
+so a frame whose ``tlast`` comes in or after the cycle before a reset reports
+nothing. Refused headers and frames that end in the window owe nothing, and a
+header with the error flag owes a report like any other.
 
 dfc_parser
 ~~~~~~~~~~
@@ -201,9 +229,15 @@ dfc_regs
 Owns ``s_axil``, gives ``vxlan_port``, ``geneve_port``, ``gtpu_port``,
 ``start_group0``, ``start_group1``, ``default_queue0``, ``default_queue1``,
 ``dscp_color[127:0]`` and ``irq``, and counts ``stat_evt[DFC_EV_W-1:0]``.
-It also shows ``stash_used[6:0]``, the sum of the ``stash_count[4:0]`` outputs
-of the exact tables (stash entries visible in either epoch), and its
-high-water mark.
+It takes ``stash_stage[31:0]``, the ``stash_count[4:0]`` outputs of the exact
+tables (stash entries visible in either epoch), and registers them for
+``STASH_STAGE``, their sum for ``STASH_USED`` and its high-water mark.
+
+During the reset tail the events of the parser and the update engine (parse
+errors, completions, commits and refused inserts) count nothing and set no
+status bit, and the stash registers load 0, so a read in those cycles
+returns the reset value. The ingress events count from the first cycle after
+the reset.
 
 Post section
 ~~~~~~~~~~~~
@@ -300,6 +334,10 @@ outputs, the meter color and drop, and the default queues, and registers
 ``m_res``. Fate RSS takes the RSS unit's queue. A meter drop turns the fate
 into drop with queue 0 and clears ``rss_v`` and the hash. A frame-error
 header always has color none.
+
+The post section's ``valid`` is ignored during the reset tail, because a
+header taken before a one-cycle reset can still leave the post delay line in
+the cycle after it.
 
 Update bus
 ----------

@@ -43,7 +43,13 @@ cntmtr      Counters and meters against a model: every header on one counter
             slow committed bucket and the clock step cases.
 rss         Toeplitz hashes against a model for every hash type, inner and
             outer, and table and key writes between lookups.
-core        A smoke test of both instances at the top level.
+core        Both instances at the top level against a model of the taps,
+            queues, slots and result timing: the identification and stash
+            registers, port settings with strobes, queue overflow and the
+            interrupt, frames stamped T and T - 3 around a timed commit, a
+            commit with the time bus held at T, partly kept beats inside and
+            past the window, and a receive reset of five cycles and of one
+            cycle in mid-traffic. The verdict includes every bound checker.
 ==========  ==================================================================
 
 Each unit folder in ``dv/unit/`` holds ``files.f``, the testbench
@@ -458,6 +464,8 @@ dfc_ingress_epoch      A header issued outside a commit gets the   ``epoch_activ
                        active epoch (``ie_epoch_when_idle``)
 dfc_ingress_epoch      ``commit_switch`` comes only for an armed   ``switch_when_armed``
                        commit (``ie_switch_when_armed``)
+dfc_ingress_epoch      A commit request in reset or in the reset   ``commit_ignored_in_tail``
+                       tail arms nothing (``ie_no_arm_after_tail``)
 dfc_counter_bank       A read answers in the fourth cycle, and     ``response_when_read``
                        only then (``cb_response_when_read``)
 dfc_counter_bank       A read gives the packets and bytes of       ``read_gives_model_value``

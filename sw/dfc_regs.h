@@ -35,6 +35,10 @@
 #define DFC_REG_EX_REFUSED   0x164u
 #define DFC_REG_STASH_USED   0x168u
 #define DFC_REG_STASH_HIGH   0x16Cu
+#define DFC_REG_STASH_STAGE  0x170u
+
+/* STASH_STAGE fields: entries in use in stage s */
+#define DFC_STASH_STAGE(v, s) (((v) >> (8u * (s))) & 0x1Fu)
 
 /* BUILD fields */
 #define DFC_BUILD_STAGES(v)    ((v) & 0xFu)
