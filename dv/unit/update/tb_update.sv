@@ -866,7 +866,7 @@ module tb_update;
         end
       end
 
-      // The engine's view copy pulse, and the copy where the units see it
+      // Check the engine's view copy pulse
       if (view_copy) begin
         view_copies++;
         last_view_copy_cycle = cycle;
@@ -878,7 +878,9 @@ module tb_update;
         end
         commit_window <= 0;
       end
-      // Only burst rows and actions, which leave visibility alone, may meet the copy
+
+      // Copy the views where the units see the pulse. Only burst rows and
+      // actions, which leave visibility alone, may be taken in that cycle.
       if (bus_copy[HOP_COMPRESS]) begin
         for (int hop = 0; hop < HOPS; hop++) begin
           if (unit_ready[hop] && !(((bus_target[hop] == `DFC_TGT_WCAM) &&
