@@ -3,10 +3,20 @@
 `include "dfc_defs.vh"
 
 module dfc_counter_bank_checker #(
-    parameter int COUNTERS = 4096
+    parameter int COUNTERS      = 4096,
+    parameter int RESET_DEPTH   = `DFC_RST_UNIT_DEPTH,
+    parameter int GROUP_DEPTH   = `DFC_RST_GROUP_DEPTH,
+    // Registers from acceptance at the ingress to the post section in the
+    // transmit instance, which has the fewest
+    parameter int LOOKUP_OFFSET = `DFC_L(1) - `DFC_POST_LAT - `DFC_RESULT_LAT,
+    // Registers from the command slice: the decoder's order queue, the
+    // sequencer state, the engine's bus request and the post hop
+    parameter int UPDATE_OFFSET = 4
 ) (
     input logic                        clk,
+    input logic                        rst_port,
     input logic                        rst,
+    input logic                        rst_written,
     input logic                        in_count,
     input logic                        in_read,
     input logic                        in_clear,
@@ -32,6 +42,53 @@ module dfc_counter_bank_checker #(
   endclocking
 
   default disable iff (rst);
+
+  // Bound the copies by the offsets
+  if (RESET_DEPTH > LOOKUP_OFFSET || RESET_DEPTH > UPDATE_OFFSET) begin : g_unit_too_deep
+    $error(
+        "%m: reset copy depth %0d above the lookup offset %0d or the update offset %0d",
+        RESET_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  if (GROUP_DEPTH > LOOKUP_OFFSET || GROUP_DEPTH > UPDATE_OFFSET) begin : g_group_too_deep
+    $error(
+        "%m: written flag copy depth %0d above the lookup offset %0d or the update offset %0d",
+        GROUP_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  // Reset copies
+  int unsigned                 cycles_run = 0;
+  logic        [GROUP_DEPTH:1] port_history;
+
+  always_ff @(posedge clk) begin
+    if (cycles_run <= GROUP_DEPTH) cycles_run <= cycles_run + 1;
+    port_history <= (port_history << 1) | GROUP_DEPTH'(rst_port);
+  end
+
+  reset_copy_delay :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > RESET_DEPTH |-> rst == port_history[RESET_DEPTH])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+  end
+
+  written_copy_delay :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > GROUP_DEPTH |-> rst_written == port_history[GROUP_DEPTH])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: written flag reset copy %0b is not the port reset of %0d cycles before",
+           rst_written, GROUP_DEPTH);
+  end
 
   // Sequential model of every counter, updated as each operation is taken
   logic [ 63:0] packets_model [COUNTERS];
@@ -69,6 +126,7 @@ module dfc_counter_bank_checker #(
   assert property (!(in_count && in_read))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: count and read in the same cycle");
   end
 
@@ -76,6 +134,7 @@ module dfc_counter_bank_checker #(
   assert property (rsp_valid == expect_valid[LAT])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: response valid %0b, expected %0b", rsp_valid, expect_valid[LAT]);
   end
 
@@ -84,6 +143,7 @@ module dfc_counter_bank_checker #(
       rsp_bytes == expect_bytes[LAT])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: read gives %0d packets %0d bytes, the model %0d and %0d", rsp_packets, rsp_bytes,
            expect_packets[LAT], expect_bytes[LAT]);
   end
@@ -93,6 +153,7 @@ module dfc_counter_bank_checker #(
       step_new == {step_old_bytes + 64'(step_len), step_old_packets + 64'd1})
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: count of %0d bytes onto %0d/%0d gives %h", step_len, step_old_packets,
            step_old_bytes, step_new);
   end
@@ -103,7 +164,9 @@ bind dfc_counter_bank dfc_counter_bank_checker #(
     .COUNTERS(COUNTERS)
 ) u_counter_bank_checker (
     .clk             (clk),
-    .rst             (rst),
+    .rst_port        (rst),
+    .rst             (rst_unit),
+    .rst_written     (rst_written),
     .in_count        (in_count),
     .in_read         (in_read),
     .in_clear        (in_clear),

@@ -3,17 +3,31 @@
 `include "dfc_defs.vh"
 
 module dfc_meter_checker #(
-    parameter int METERS = 1024
+    parameter int METERS        = 1024,
+    parameter int RESET_DEPTH   = `DFC_RST_UNIT_DEPTH,
+    parameter int GROUP_DEPTH   = `DFC_RST_GROUP_DEPTH,
+    // Registers from acceptance at the ingress to the post section in the
+    // transmit instance, which has the fewest
+    parameter int LOOKUP_OFFSET = `DFC_L(1) - `DFC_POST_LAT - `DFC_RESULT_LAT,
+    // Registers from the command slice: the decoder's order queue, the
+    // sequencer state, the engine's bus request and the post hop
+    parameter int UPDATE_OFFSET = 4
 ) (
     input logic                      clk,
+    input logic                      rst_port,
     input logic                      rst,
+    input logic                      rst_flags,
+    input logic                      op_valid,
     input logic                      time_active,
     input logic                      time_charge,
+    input logic                      time_read,
     input logic [$clog2(METERS)-1:0] time_meter,
     input logic [   `DFC_TIME_W-1:0] time_old,
     input logic [   `DFC_TIME_W-1:0] time_new,
     input logic                      token_active,
     input logic                      token_charge,
+    input logic                      token_read,
+    input logic                      read_configured,
     input logic [$clog2(METERS)-1:0] token_meter,
     input logic [              55:0] tc_old,
     input logic [              55:0] tp_old,
@@ -27,6 +41,65 @@ module dfc_meter_checker #(
   endclocking
 
   default disable iff (rst);
+
+  // Bound the copies by the offsets. The flags take the group copy and are
+  // written by a configuration at the unit input.
+  if (RESET_DEPTH > LOOKUP_OFFSET || RESET_DEPTH > UPDATE_OFFSET) begin : g_unit_too_deep
+    $error(
+        "%m: reset copy depth %0d above the lookup offset %0d or the update offset %0d",
+        RESET_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  if (GROUP_DEPTH > LOOKUP_OFFSET || GROUP_DEPTH > UPDATE_OFFSET) begin : g_group_too_deep
+    $error(
+        "%m: flag copy depth %0d above the lookup offset %0d or the update offset %0d",
+        GROUP_DEPTH,
+        LOOKUP_OFFSET,
+        UPDATE_OFFSET
+    );
+  end
+
+  // Reset copies
+  int unsigned                 cycles_run = 0;
+  logic        [GROUP_DEPTH:1] port_history;
+
+  always_ff @(posedge clk) begin
+    if (cycles_run <= GROUP_DEPTH) cycles_run <= cycles_run + 1;
+    port_history <= (port_history << 1) | GROUP_DEPTH'(rst_port);
+  end
+
+  reset_copy_delay :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > RESET_DEPTH |-> rst == port_history[RESET_DEPTH])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+  end
+
+  flag_copy_delay :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > GROUP_DEPTH |-> rst_flags == port_history[GROUP_DEPTH])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: flag reset copy %0b is not the port reset of %0d cycles before", rst_flags,
+           GROUP_DEPTH);
+  end
+
+  // The flag copy still clears the enable flags for a cycle after the unit
+  // copy, so an operation then would read a stale flag
+  idle_under_flag_copy :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > GROUP_DEPTH && !rst && (|port_history) |-> !op_valid)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: operation while the flag reset copy is high");
+  end
 
   // Sequential model: each meter keeps the time and tokens its last operation left
   logic [     METERS-1:0] time_known;
@@ -53,18 +126,21 @@ module dfc_meter_checker #(
   end
 
   time_forwarded :
-  assert property (time_charge && time_known[time_meter] |-> time_old == last_model[time_meter])
+  assert property ((time_charge || time_read) && time_known[time_meter] |->
+      time_old == last_model[time_meter])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: meter %0d steps from time %0d, its last operation left %0d", time_meter, time_old,
            last_model[time_meter]);
   end
 
   tokens_forwarded :
-  assert property (token_charge && tokens_known[token_meter] |->
+  assert property ((token_charge || token_read) && tokens_known[token_meter] |->
       tc_old == tc_model[token_meter] && tp_old == tp_model[token_meter])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: meter %0d charges tokens %0d/%0d, its last operation left %0d/%0d", token_meter,
            tc_old, tp_old, tc_model[token_meter], tp_model[token_meter]);
   end
@@ -73,7 +149,17 @@ module dfc_meter_checker #(
   assert property (token_charge |-> tokens_known[token_meter])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: meter %0d charged before its configuration since reset", token_meter);
+  end
+
+  // A read finds a meter configured exactly when a configuration went ahead of it
+  read_sees_configuration :
+  assert property (token_read |-> read_configured == tokens_known[token_meter])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: read of meter %0d gives configured %0b", token_meter, read_configured);
   end
 
 endmodule
@@ -81,18 +167,24 @@ endmodule
 bind dfc_meter dfc_meter_checker #(
     .METERS(METERS)
 ) u_meter_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .time_active (active[TIME_STAGE]),
-    .time_charge (active[TIME_STAGE] && !init_reg[TIME_STAGE]),
-    .time_meter  (meter_reg[TIME_STAGE]),
-    .time_old    (last_old_2),
-    .time_new    (keep_last_2 ? last_old_2 : ts_reg[TIME_STAGE]),
-    .token_active(active[TOKEN_STAGE]),
-    .token_charge(active[TOKEN_STAGE] && !init_reg[TOKEN_STAGE]),
-    .token_meter (meter_reg[TOKEN_STAGE]),
-    .tc_old      (prev_token_match_6_reg ? tc_loop_reg : base_tc_6_reg),
-    .tp_old      (prev_token_match_6_reg ? tp_loop_reg : base_tp_6_reg),
-    .tc_new      (tc_new_6),
-    .tp_new      (tp_new_6)
+    .clk            (clk),
+    .rst_port       (rst),
+    .rst            (rst_unit),
+    .rst_flags      (rst_flags),
+    .op_valid       (in_valid || fix_valid || cfg_valid || read_valid),
+    .time_active    (active[TIME_STAGE]),
+    .time_charge    (active[TIME_STAGE] && !init_reg[TIME_STAGE]),
+    .time_read      (read_reg[TIME_STAGE]),
+    .time_meter     (meter_reg[TIME_STAGE]),
+    .time_old       (last_old_2),
+    .time_new       (keep_last_2 ? last_old_2 : ts_reg[TIME_STAGE]),
+    .token_active   (active[TOKEN_STAGE]),
+    .token_charge   (active[TOKEN_STAGE] && !init_reg[TOKEN_STAGE]),
+    .token_read     (read_reg[TOKEN_STAGE]),
+    .read_configured(read_configured),
+    .token_meter    (meter_reg[TOKEN_STAGE]),
+    .tc_old         (tc_old_6),
+    .tp_old         (tp_old_6),
+    .tc_new         (tc_new_6),
+    .tp_new         (tp_new_6)
 );

@@ -2,9 +2,20 @@
 
 `include "dfc_defs.vh"
 
-module dfc_rss_checker (
+module dfc_rss_checker #(
+    parameter int RESET_DEPTH   = `DFC_RST_UNIT_DEPTH,
+    parameter int GROUP_DEPTH   = `DFC_RST_GROUP_DEPTH,
+    // Registers from acceptance at the ingress to the post section in the
+    // transmit instance, which has the fewest
+    parameter int LOOKUP_OFFSET = `DFC_L(1) - `DFC_POST_LAT - `DFC_RESULT_LAT,
+    // Registers from the command slice: the decoder's order queue, the
+    // sequencer state, the engine's bus request and the post hop
+    parameter int UPDATE_OFFSET = 4
+) (
     input logic clk,
+    input logic rst_port,
     input logic rst,
+    input logic rst_tables,
 
     input logic        in_valid,
     input logic        in_upd,
@@ -39,6 +50,58 @@ module dfc_rss_checker (
 
   default disable iff (rst);
 
+  // Bound the copies by the offsets. The hash types take the group copy and
+  // are written at the unit input.
+  if (RESET_DEPTH > LOOKUP_OFFSET || RESET_DEPTH > UPDATE_OFFSET) begin : g_unit_too_deep
+    $error("%m: reset copy depth %0d above the lookup offset %0d or the update offset %0d",
+           RESET_DEPTH, LOOKUP_OFFSET, UPDATE_OFFSET);
+  end
+
+  if (GROUP_DEPTH > LOOKUP_OFFSET || GROUP_DEPTH > UPDATE_OFFSET) begin : g_group_too_deep
+    $error("%m: table copy depth %0d above the lookup offset %0d or the update offset %0d",
+           GROUP_DEPTH, LOOKUP_OFFSET, UPDATE_OFFSET);
+  end
+
+  // Reset copies
+  int unsigned                 cycles_run = 0;
+  logic        [GROUP_DEPTH:1] port_history;
+
+  always_ff @(posedge clk) begin
+    if (cycles_run <= GROUP_DEPTH) cycles_run <= cycles_run + 1;
+    port_history <= (port_history << 1) | GROUP_DEPTH'(rst_port);
+  end
+
+  reset_copy_delay :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > RESET_DEPTH |-> rst == port_history[RESET_DEPTH])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+  end
+
+  table_copy_delay :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > GROUP_DEPTH |-> rst_tables == port_history[GROUP_DEPTH])
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: table reset copy %0b is not the port reset of %0d cycles before", rst_tables,
+           GROUP_DEPTH);
+  end
+
+  // The table copy still clears the hash types for a cycle after the unit
+  // copy. A header then would read a stale type, and a key write would lose
+  // its type.
+  idle_under_table_copy :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   cycles_run > GROUP_DEPTH && !rst && (|port_history) |-> !in_valid && !in_upd)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: header %0b or marker %0b while the table reset copy is high", in_valid, in_upd);
+  end
+
   // Lookup and handshake history
   logic [LAT-1:0] lookup_history;
   logic [TABLE_STAGE-2:0] ready_history;
@@ -58,6 +121,7 @@ module dfc_rss_checker (
   assert property (!(in_valid && in_upd))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: valid and upd set together at the input");
   end
 
@@ -66,6 +130,7 @@ module dfc_rss_checker (
   assert property (upd_ready == (upd_valid && upd_target == `DFC_TGT_RSS && in_upd))
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: upd_ready %0b with valid %0b target %0d marker %0b", upd_ready, upd_valid,
            upd_target, in_upd);
   end
@@ -74,6 +139,7 @@ module dfc_rss_checker (
   assert property (@(posedge clk) disable iff (1'b0) rst |-> !upd_ready)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update taken during reset");
   end
 
@@ -81,6 +147,7 @@ module dfc_rss_checker (
   assert property (upd_ready |-> upd_op inside {4'd0, 4'd1})
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: unknown RSS op %0d", upd_op);
   end
 
@@ -89,6 +156,7 @@ module dfc_rss_checker (
   assert property (upd_ready |-> ready_history == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: update taken within %0d cycles of the previous one", TABLE_STAGE - 1);
   end
 
@@ -96,6 +164,7 @@ module dfc_rss_checker (
   assert property (!upd_rsp_valid && upd_rsp_data == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: response driven by a unit without read ops");
   end
 
@@ -104,6 +173,7 @@ module dfc_rss_checker (
   assert property (key_write |-> !lookup_stages[KEY_STAGE])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: key write met a lookup at the key RAM");
   end
 
@@ -111,6 +181,7 @@ module dfc_rss_checker (
   assert property (table_write |-> !lookup_stages[TABLE_STAGE])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: table write met a lookup at the indirection RAM");
   end
 
@@ -119,6 +190,7 @@ module dfc_rss_checker (
   assert property (out_rss_valid |-> lookup_history[LAT-1])
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: rss_valid without an RSS header %0d cycles earlier", LAT);
   end
 
@@ -126,6 +198,7 @@ module dfc_rss_checker (
   assert property (!lookup_history[LAT-1] |-> out_rss_hash == '0 && out_rss_queue == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: hash %08h queue %0d without an RSS header", out_rss_hash, out_rss_queue);
   end
 
@@ -133,10 +206,11 @@ module dfc_rss_checker (
   assert property (!out_rss_valid |-> out_rss_hash == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: hash %08h with rss_valid low", out_rss_hash);
   end
 
-  // Reset clears the hash types and the written flags
+  // The table copy clears the hash types and the written flags
   logic types_zero;
 
   always_comb begin
@@ -148,9 +222,10 @@ module dfc_rss_checker (
 
   empty_after_reset :
   assert property (@(posedge clk) disable iff (1'b0)
-                   $fell(rst) |-> types_zero && table_written == '0)
+                   $fell(rst_tables) |-> types_zero && table_written == '0)
   else begin
     failures++;
+    dfc_check_pkg::count_failure();
     $error("%m: hash types or written flags not clear right after reset");
   end
 
@@ -158,7 +233,9 @@ endmodule
 
 bind dfc_rss dfc_rss_checker u_rss_checker (
     .clk          (clk),
-    .rst          (rst),
+    .rst_port     (rst),
+    .rst          (rst_unit),
+    .rst_tables   (rst_tables),
     .in_valid     (in_valid),
     .in_upd       (in_upd),
     .out_rss_valid(out_rss_valid),

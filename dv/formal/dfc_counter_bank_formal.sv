@@ -16,17 +16,20 @@ module dfc_counter_bank_formal #(
 );
 
   localparam int LAT = 4;
+  localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
-  logic         rsp_valid;
-  logic [ 63:0] rsp_packets;
-  logic [ 63:0] rsp_bytes;
+  logic                 rsp_valid;
+  logic [         63:0] rsp_packets;
+  logic [         63:0] rsp_bytes;
 
-  logic         first_reg = 1'b1;
-  logic [ 63:0] packets_model     [COUNTERS];
-  logic [ 63:0] bytes_model       [COUNTERS];
-  logic [LAT:1] expect_valid_reg;
-  logic [ 63:0] expect_packets_reg[   1:LAT];
-  logic [ 63:0] expect_bytes_reg  [   1:LAT];
+  logic                 first_reg = 1'b1;
+  logic [GROUP_DEPTH:1] rst_history_reg = '1;
+  logic                 model_rst;
+  logic [         63:0] packets_model        [COUNTERS];
+  logic [         63:0] bytes_model          [COUNTERS];
+  logic [        LAT:1] expect_valid_reg;
+  logic [         63:0] expect_packets_reg   [   1:LAT];
+  logic [         63:0] expect_bytes_reg     [   1:LAT];
 
   dfc_counter_bank #(
       .COUNTERS(COUNTERS)
@@ -43,17 +46,26 @@ module dfc_counter_bank_formal #(
       .rsp_bytes  (rsp_bytes)
   );
 
-  // Start from reset, with counts and reads in separate slots
-  always @(posedge clk) first_reg <= 1'b0;
+  // Start from reset, with counts and reads in separate slots. The reset
+  // copies still clear the bank and its written flags for GROUP_DEPTH cycles
+  // after the port reset, which the pipeline ahead keeps free of operations.
+  always @(posedge clk) begin
+    first_reg       <= 1'b0;
+    rst_history_reg <= (rst_history_reg << 1) | GROUP_DEPTH'(rst);
+  end
 
   always @(*) begin
     if (first_reg) assume (rst);
     assume (!(in_count && in_read));
+    if (rst || (|rst_history_reg)) assume (!in_count && !in_read);
   end
+
+  // Clear the model while the unit copy clears the stages
+  assign model_rst = rst || u_bank.rst_unit;
 
   // Apply each operation to the model as it is taken
   always @(posedge clk) begin
-    if (rst) begin
+    if (model_rst) begin
       for (int index = 0; index < COUNTERS; index++) begin
         packets_model[index] <= '0;
         bytes_model[index]   <= '0;
@@ -69,7 +81,7 @@ module dfc_counter_bank_formal #(
 
   // Carry the value a read must return to its response
   always @(posedge clk) begin
-    if (rst) begin
+    if (model_rst) begin
       expect_valid_reg <= '0;
     end else begin
       expect_valid_reg <= {expect_valid_reg[LAT-1:1], in_read};
@@ -84,7 +96,7 @@ module dfc_counter_bank_formal #(
 
   // Bank properties against the model, from reset
   always @(posedge clk) begin
-    if (!ADDER && !rst && !first_reg) begin
+    if (!ADDER && !model_rst && !first_reg) begin
       cb_response_when_read : assert (rsp_valid == expect_valid_reg[LAT]);
       cb_read_value :
       assert (!rsp_valid ||
@@ -94,7 +106,7 @@ module dfc_counter_bank_formal #(
 
   // Count step for every counter value, which the model run from reset cannot reach
   always @(posedge clk) begin
-    if (ADDER && !rst) begin
+    if (ADDER && !model_rst) begin
       cb_count_step :
       assert (!u_bank.op_3_reg || u_bank.read_3_reg || u_bank.clear_3_reg ||
               (u_bank.new_3 == {u_bank.old_bytes_3 + 64'(u_bank.len_3_reg),

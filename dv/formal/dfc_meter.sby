@@ -1,4 +1,4 @@
-# Meter forwarding proof against a sequential model, bounded, with two meters and free refill and bucket arithmetic
+# Meter forwarding proof for charges and reads against a sequential model, bounded, with two meters and free refill and bucket arithmetic
 
 [options]
 mode bmc
@@ -8,7 +8,7 @@ depth 16
 abc bmc3
 
 [script]
-read_slang -I . -G METERS=2 --blackboxed-module dfc_meter_refill --blackboxed-module dfc_meter_bucket --top dfc_meter_formal dfc_ram_sp.v dfc_ram_1r1w.v dfc_prefix_add.v dfc_meter_refill.v dfc_meter_bucket.v dfc_meter.v dfc_meter_formal.sv
+read_slang -I . -G METERS=2 --blackboxed-module dfc_meter_refill --blackboxed-module dfc_meter_bucket --top dfc_meter_formal dfc_ram_sp.v dfc_ram_1r1w.v dfc_reset_copy.v dfc_prefix_add.v dfc_meter_refill.v dfc_meter_bucket.v dfc_meter.v dfc_meter_formal.sv
 hierarchy -top dfc_meter_formal
 cutpoint -blackbox
 prep -flatten -top dfc_meter_formal
@@ -17,6 +17,7 @@ prep -flatten -top dfc_meter_formal
 rtl/include/dfc_defs.vh
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_prefix_add.v
 rtl/core/dfc_meter_refill.v
 rtl/core/dfc_meter_bucket.v

@@ -1,17 +1,24 @@
 // Counter and meter checker on the netlist
 
-// Bind the checker to the ports of the netlist's wrapper. The bank response,
-// bucket limit, frame end queue, held update and length fix checks probe
-// registers and wires that the netlist does not keep, so their probes are
-// tied to values under which those checks never fire. Every other check runs
-// as in RTL.
+`include "dfc_defs.vh"
+
+// Bind the checker to the ports of the netlist's wrapper. The reset copy,
+// bank response, bucket limit, frame end queue, held update and length fix
+// checks probe registers and wires that the netlist does not keep, so their
+// probes are tied to values under which those checks never fire, and the
+// copy checks are turned off. The port reset stands in for the unit copy, so
+// the other checks also run in the cycle in which the copy alone is high.
 bind dfc_cntmtr dfc_cntmtr_checker #(
-    .BANKS    (BANKS),
-    .END_DEPTH((L + 1) / 3),
-    .FILL_W   ($clog2((L + 1) / 3 + 1) + 1)
+    .BANKS        (BANKS),
+    .END_DEPTH    ((L + 1) / 3),
+    .FILL_W       ($clog2((L + 1) / 3 + 1) + 1),
+    .LOOKUP_OFFSET(L - `DFC_POST_LAT - `DFC_RESULT_LAT),
+    .PROBE_COPIES (1'b0)
 ) u_cntmtr_checker (
     .clk           (clk),
+    .rst_port      (rst),
     .rst           (rst),
+    .rst_len_fix   (rst),
     .in_valid      (in_valid),
     .in_upd        (in_upd),
     .out_color     (out_color),

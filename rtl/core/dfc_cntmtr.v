@@ -47,7 +47,11 @@ module dfc_cntmtr #(
   localparam BANK_W = `DFC_UPD_CNT_BANK_W;
   localparam LEN_W = `DFC_LEN_W;
   localparam COUNT_W = 64;
-  localparam RSP_USED_W = 2 * COUNT_W;
+  localparam RATE_W = `DFC_MTR_RATE_W;
+  localparam BURST_W = `DFC_MTR_BURST_W;
+  localparam TOK_W = `DFC_MTR_TOKEN_W;
+  localparam TIME_W = `DFC_TIME_W;
+  localparam RSP_USED_W = `DFC_MTR_RSP_W;
 
   // A port's long frames end at least three cycles apart, and an end waits at
   // most L - 2 cycles for its header
@@ -56,16 +60,35 @@ module dfc_cntmtr #(
   // Outer DSCP, the top six bits of the TOS byte
   localparam DSCP_BIT = 8 * (`DFC_HV_OUTER + `DFC_L_TOS) + 2;
 
+  wire                        rst_unit;
   wire                        header;
   wire                        cnt_read;
   wire                        mtr_write;
+  wire                        mtr_read;
   wire    [       BANK_W-1:0] read_bank;
   wire    [              5:0] dscp;
   wire    [              1:0] pre_color;
   wire    [        BANKS-1:0] bank_rsp_valid;
-  wire    [      COUNT_W-1:0] bank_packets   [0:BANKS-1];
-  wire    [      COUNT_W-1:0] bank_bytes     [0:BANKS-1];
+  wire    [      COUNT_W-1:0] bank_packets      [0:BANKS-1];
+  wire    [      COUNT_W-1:0] bank_bytes        [0:BANKS-1];
   reg     [   RSP_USED_W-1:0] rsp_data;
+
+  // Meter read response
+  wire                        read_answer;
+  wire                        read_configured;
+  wire                        read_enable;
+  wire    [       RATE_W-1:0] read_cir;
+  wire    [       RATE_W-1:0] read_pir;
+  wire    [      BURST_W-1:0] read_cbs;
+  wire    [      BURST_W-1:0] read_pbs;
+  wire                        read_aware;
+  wire                        read_drop_red;
+  wire    [        TOK_W-1:0] read_tc;
+  wire    [        TOK_W-1:0] read_tp;
+  wire    [       TIME_W-1:0] read_time;
+  reg     [   RSP_USED_W-1:0] mtr_rsp_next;
+  reg                         mtr_rsp_valid_reg;
+  reg     [   RSP_USED_W-1:0] mtr_rsp_reg;
 
   // Length correction
   wire    [        BANKS-1:0] hdr_count;
@@ -85,10 +108,20 @@ module dfc_cntmtr #(
   integer                     b;
   genvar g;
 
+  // Copy the port reset for the response register
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
   // Take a request while the update marker is at the input
-  assign upd_ready = upd_valid && (upd_target == `DFC_TGT_CNTMTR) && in_upd;
+  assign upd_ready = !rst_unit && upd_valid && (upd_target == `DFC_TGT_CNTMTR) && in_upd;
   assign cnt_read = upd_ready && (upd_op == `DFC_UOP_CNT_READ);
   assign mtr_write = upd_ready && (upd_op == `DFC_UOP_MTR_WRITE);
+  assign mtr_read = upd_ready && (upd_op == `DFC_UOP_MTR_READ);
   assign read_bank = upd_addr[`DFC_UPD_CNT_BANK+:BANK_W];
 
   // Skip frame-error headers
@@ -155,17 +188,49 @@ module dfc_cntmtr #(
     );
   end
 
-  // Merge the bank responses
+  // Lay out a meter read, all zero for a meter not configured since reset
+  always @* begin
+    mtr_rsp_next = {RSP_USED_W{1'b0}};
+    mtr_rsp_next[`DFC_MTR_RSP_CIR+:RATE_W] = read_cir;
+    mtr_rsp_next[`DFC_MTR_RSP_PIR+:RATE_W] = read_pir;
+    mtr_rsp_next[`DFC_MTR_RSP_CBS+:BURST_W] = read_cbs;
+    mtr_rsp_next[`DFC_MTR_RSP_PBS+:BURST_W] = read_pbs;
+    mtr_rsp_next[`DFC_MTR_RSP_AWARE] = read_aware;
+    mtr_rsp_next[`DFC_MTR_RSP_DROP] = read_drop_red;
+    mtr_rsp_next[`DFC_MTR_RSP_ENABLE] = read_enable;
+    mtr_rsp_next[`DFC_MTR_RSP_TC+:TOK_W] = read_tc;
+    mtr_rsp_next[`DFC_MTR_RSP_TP+:TOK_W] = read_tp;
+    mtr_rsp_next[`DFC_MTR_RSP_TIME+:TIME_W] = read_time;
+  end
+
+  always @(posedge clk) begin
+    if (rst_unit) begin
+      mtr_rsp_valid_reg <= 1'b0;
+    end else begin
+      mtr_rsp_valid_reg <= read_answer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_answer) begin
+      mtr_rsp_reg <= read_configured ? mtr_rsp_next : {RSP_USED_W{1'b0}};
+    end
+  end
+
+  // Merge the bank and meter responses
   always @* begin
     rsp_data = {RSP_USED_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       if (bank_rsp_valid[b]) begin
-        rsp_data = rsp_data | {bank_bytes[b], bank_packets[b]};
+        rsp_data = rsp_data | {{(RSP_USED_W - 2 * COUNT_W) {1'b0}}, bank_bytes[b], bank_packets[b]};
       end
+    end
+    if (mtr_rsp_valid_reg) begin
+      rsp_data = rsp_data | mtr_rsp_reg;
     end
   end
 
-  assign upd_rsp_valid = |bank_rsp_valid;
+  assign upd_rsp_valid = (|bank_rsp_valid) || mtr_rsp_valid_reg;
   assign upd_rsp_data = {{(`DFC_UPD_RSP_W - RSP_USED_W) {1'b0}}, rsp_data};
 
   // Look up the pre-color
@@ -176,29 +241,42 @@ module dfc_cntmtr #(
   dfc_meter #(
       .METERS(METERS)
   ) u_meter (
-      .clk         (clk),
-      .rst         (rst),
-      .time_ns     (time_ns),
-      .in_valid    (hdr_meter_v),
-      .in_meter    (in_ls[`DFC_LS_MTR+:METER_W]),
-      .in_ts       (in_meta[`DFC_META_TS+:`DFC_TIME_W]),
-      .in_len      (hdr_len),
-      .in_pre_color(pre_color),
-      .fix_valid   (fix_valid && fix_meter_v),
-      .fix_meter   (fix_meter),
-      .fix_color   (fix_color),
-      .fix_delta   (fix_delta),
-      .cfg_valid   (mtr_write),
-      .cfg_meter   (upd_addr[METER_W-1:0]),
-      .cfg_cir     (upd_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W]),
-      .cfg_pir     (upd_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W]),
-      .cfg_cbs     (upd_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W]),
-      .cfg_pbs     (upd_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W]),
-      .cfg_aware   (upd_data[`DFC_UPD_MTR_AWARE]),
-      .cfg_drop_red(upd_data[`DFC_UPD_MTR_DROP]),
-      .cfg_enable  (upd_data[`DFC_UPD_MTR_ENABLE]),
-      .out_color   (out_color),
-      .out_drop    (out_meter_drop)
+      .clk            (clk),
+      .rst            (rst),
+      .time_ns        (time_ns),
+      .in_valid       (hdr_meter_v),
+      .in_meter       (in_ls[`DFC_LS_MTR+:METER_W]),
+      .in_ts          (in_meta[`DFC_META_TS+:`DFC_TIME_W]),
+      .in_len         (hdr_len),
+      .in_pre_color   (pre_color),
+      .fix_valid      (fix_valid && fix_meter_v),
+      .fix_meter      (fix_meter),
+      .fix_color      (fix_color),
+      .fix_delta      (fix_delta),
+      .cfg_valid      (mtr_write),
+      .cfg_meter      (upd_addr[METER_W-1:0]),
+      .cfg_cir        (upd_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W]),
+      .cfg_pir        (upd_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W]),
+      .cfg_cbs        (upd_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W]),
+      .cfg_pbs        (upd_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W]),
+      .cfg_aware      (upd_data[`DFC_UPD_MTR_AWARE]),
+      .cfg_drop_red   (upd_data[`DFC_UPD_MTR_DROP]),
+      .cfg_enable     (upd_data[`DFC_UPD_MTR_ENABLE]),
+      .read_valid     (mtr_read),
+      .out_color      (out_color),
+      .out_drop       (out_meter_drop),
+      .read_answer    (read_answer),
+      .read_configured(read_configured),
+      .read_enable    (read_enable),
+      .read_cir       (read_cir),
+      .read_pir       (read_pir),
+      .read_cbs       (read_cbs),
+      .read_pbs       (read_pbs),
+      .read_aware     (read_aware),
+      .read_drop_red  (read_drop_red),
+      .read_tc        (read_tc),
+      .read_tp        (read_tp),
+      .read_time      (read_time)
   );
 
   // Bits this unit never reads

@@ -25,6 +25,10 @@ module dfc_counter_bank #(
   localparam LEN_W = `DFC_LEN_W;
   localparam HIGH_W = COUNT_W - LEN_W;
 
+  // Reset copies
+  wire                rst_unit;
+  wire                rst_written;
+
   // Stage 1: RAM read
   reg                 op_1_reg;
   reg                 read_1_reg;
@@ -75,9 +79,26 @@ module dfc_counter_bank #(
   wire                read_enable;
   wire [  PAIR_W-1:0] ram_rdata;
 
+  // Copy the port reset for the pipeline, and again for the written flags
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_GROUP_DEPTH - `DFC_RST_UNIT_DEPTH)
+  ) u_rst_written (
+      .clk    (clk),
+      .rst_in (rst_unit),
+      .rst_out(rst_written)
+  );
+
   // Stage valids
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       op_1_reg        <= 1'b0;
       op_2_reg        <= 1'b0;
       op_3_reg        <= 1'b0;
@@ -135,7 +156,7 @@ module dfc_counter_bank #(
 
   // Mark written entries
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_written) begin
       written_reg <= {COUNTERS{1'b0}};
     end else if (op_4_reg) begin
       written_reg[index_4_reg] <= 1'b1;

@@ -52,6 +52,8 @@ module dfc_len_fix #(
   // The meter gives a header's color this many cycles after it enters
   localparam COLOR_LAT = `DFC_POST_LAT;
 
+  wire                     rst_unit;
+
   // Frame ends, one register on the way from the ingress
   reg  [              1:0] end_valid_reg;
   reg  [        LEN_W-1:0] end_len_reg   [0:1];
@@ -75,9 +77,18 @@ module dfc_len_fix #(
   wire                     free;
   wire                     pick;
 
+  // Copy the port reset
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
   // Register the frame ends
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       end_valid_reg <= 2'b00;
     end else begin
       end_valid_reg <= end_valid;
@@ -123,7 +134,7 @@ module dfc_len_fix #(
           .WIDTH(LEN_W)
       ) u_queue (
           .clk      (clk),
-          .rst      (rst),
+          .rst      (rst_unit),
           .push     (push),
           .push_data(end_len_reg[port]),
           .full     (queue_full),
@@ -134,7 +145,7 @@ module dfc_len_fix #(
 
       // Held update state
       always @(posedge clk) begin
-        if (rst) begin
+        if (rst_unit) begin
           held_reg    <= 1'b0;
           ended_reg   <= 1'b0;
           colored_reg <= 1'b0;

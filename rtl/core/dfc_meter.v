@@ -30,9 +30,23 @@ module dfc_meter #(
     input wire                        cfg_aware,
     input wire                        cfg_drop_red,
     input wire                        cfg_enable,
+    input wire                        read_valid,
 
     output wire [1:0] out_color,
-    output wire       out_drop
+    output wire       out_drop,
+
+    output wire                        read_answer,
+    output wire                        read_configured,
+    output wire                        read_enable,
+    output wire [ `DFC_MTR_RATE_W-1:0] read_cir,
+    output wire [ `DFC_MTR_RATE_W-1:0] read_pir,
+    output wire [`DFC_MTR_BURST_W-1:0] read_cbs,
+    output wire [`DFC_MTR_BURST_W-1:0] read_pbs,
+    output wire                        read_aware,
+    output wire                        read_drop_red,
+    output wire [`DFC_MTR_TOKEN_W-1:0] read_tc,
+    output wire [`DFC_MTR_TOKEN_W-1:0] read_tp,
+    output wire [     `DFC_TIME_W-1:0] read_time
 );
 
   localparam METER_W = $clog2(METERS);
@@ -76,10 +90,17 @@ module dfc_meter #(
   localparam LAST_STAGE = TOKEN_STAGE + WRITE_STAGE - 1;
   localparam TIME_FWD_LAST = TIME_STAGE + WRITE_STAGE - 1;
 
+  // Reset copies
+  wire                    rst_unit;
+  wire                    rst_flags;
+
   // Per-stage marks and fields
   reg     [ LAST_STAGE:1] charge_reg;
   reg     [ LAST_STAGE:1] init_reg;
   reg     [ LAST_STAGE:1] fix_reg;
+  reg     [TOKEN_STAGE:1] read_reg;
+  reg     [TOKEN_STAGE:1] read_set_reg;
+  reg     [TOKEN_STAGE:1] read_enable_reg;
   wire    [ LAST_STAGE:1] active;
   reg     [  METER_W-1:0] meter_reg              [              1:LAST_STAGE];
   reg     [   TIME_W-1:0] ts_reg                 [              1:TIME_STAGE];
@@ -98,6 +119,7 @@ module dfc_meter #(
   reg     [    TOK_W-1:0] tp_loop_reg;
 
   // Charge of a frame's length difference
+  wire                    slot_op;
   wire    [  METER_W-1:0] op_meter;
   wire                    fix_green;
   wire                    fix_more;
@@ -105,6 +127,7 @@ module dfc_meter #(
 
   // Configuration and state RAMs
   reg     [   METERS-1:0] enabled_reg;
+  reg     [   METERS-1:0] configured_reg;
   reg     [    CFG_W-1:0] init_cfg_1_reg;
   wire                    cfg_ram_en;
   wire    [  METER_W-1:0] cfg_ram_addr;
@@ -132,6 +155,8 @@ module dfc_meter #(
   reg     [ELAPSED_W-1:0] elapsed_3_reg;
 
   // Stages 5 and 6
+  wire    [    TOK_W-1:0] tc_old_6;
+  wire    [    TOK_W-1:0] tp_old_6;
   wire    [ REFILL_W-1:0] refill_c_5;
   wire    [ REFILL_W-1:0] refill_p_5;
   wire    [ REFILL_W-1:0] add_c_5;
@@ -161,31 +186,58 @@ module dfc_meter #(
 
   integer                 k;
 
-  // Mark charges, configuration writes and length fixes
+  // Copy the port reset for the pipeline, and again for the meter flags
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_GROUP_DEPTH - `DFC_RST_UNIT_DEPTH)
+  ) u_rst_flags (
+      .clk    (clk),
+      .rst_in (rst_unit),
+      .rst_out(rst_flags)
+  );
+
+  // Mark charges, configuration writes and length fixes. A read is no
+  // meter update, so it never counts as active and nothing forwards from it.
   assign active = charge_reg | init_reg | fix_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       charge_reg <= {LAST_STAGE{1'b0}};
       init_reg   <= {LAST_STAGE{1'b0}};
       fix_reg    <= {LAST_STAGE{1'b0}};
+      read_reg   <= {TOKEN_STAGE{1'b0}};
     end else begin
       charge_reg <= {charge_reg[LAST_STAGE-1:1], in_valid && enabled_reg[in_meter]};
       init_reg   <= {init_reg[LAST_STAGE-1:1], cfg_valid};
       fix_reg    <= {fix_reg[LAST_STAGE-1:1], fix_valid && enabled_reg[fix_meter]};
+      read_reg   <= {read_reg[TOKEN_STAGE-1:1], read_valid};
     end
+  end
+
+  // Carry the flags of a read
+  always @(posedge clk) begin
+    read_set_reg    <= {read_set_reg[TOKEN_STAGE-1:1], configured_reg[cfg_meter]};
+    read_enable_reg <= {read_enable_reg[TOKEN_STAGE-1:1], enabled_reg[cfg_meter]};
   end
 
   // Split the difference into a charge or a refund per bucket. Green took
   // from both buckets and yellow from the peak bucket alone.
-  assign op_meter   = in_valid ? in_meter : fix_meter;
+  assign slot_op    = cfg_valid || read_valid;
+  assign op_meter   = slot_op ? cfg_meter : in_valid ? in_meter : fix_meter;
   assign fix_green  = (fix_color == `DFC_COLOR_GREEN);
   assign fix_more   = !fix_delta[LEN_W];
   assign fix_amount = fix_more ? fix_delta[LEN_W-1:0] : (~fix_delta[LEN_W-1:0] + 1'b1);
 
   // Shift the fields
   always @(posedge clk) begin
-    meter_reg[1]    <= cfg_valid ? cfg_meter : op_meter;
+    meter_reg[1]    <= op_meter;
     ts_reg[1]       <= cfg_valid ? time_ns : in_ts;
     len_c_reg[1]    <= !fix_valid ? in_len : (fix_more && fix_green) ? fix_amount : {LEN_W{1'b0}};
     len_p_reg[1]    <= !fix_valid ? in_len : fix_more ? fix_amount : {LEN_W{1'b0}};
@@ -238,18 +290,20 @@ module dfc_meter #(
     tp_loop_reg <= tp_new_6;
   end
 
-  // Update the enable flags
+  // Update the enable and configured flags
   always @(posedge clk) begin
-    if (rst) begin
-      enabled_reg <= {METERS{1'b0}};
+    if (rst_flags) begin
+      enabled_reg    <= {METERS{1'b0}};
+      configured_reg <= {METERS{1'b0}};
     end else if (cfg_valid) begin
-      enabled_reg[cfg_meter] <= cfg_enable;
+      enabled_reg[cfg_meter]    <= cfg_enable;
+      configured_reg[cfg_meter] <= 1'b1;
     end
   end
 
   // Configuration RAM
-  assign cfg_ram_en = in_valid || fix_valid || cfg_valid;
-  assign cfg_ram_addr = cfg_valid ? cfg_meter : op_meter;
+  assign cfg_ram_en = in_valid || fix_valid || slot_op;
+  assign cfg_ram_addr = op_meter;
   assign cfg_ram_wdata = {cfg_drop_red, cfg_aware, cfg_pbs, cfg_cbs, cfg_pir, cfg_cir};
 
   dfc_ram_sp #(
@@ -274,7 +328,8 @@ module dfc_meter #(
   // Skip the state read when stage 7 writes the same meter, because the RAM
   // gives no defined value then. The forwarding below covers it.
   assign state_ren = (in_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == in_meter))) ||
-      (fix_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == fix_meter)));
+      (fix_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == fix_meter))) ||
+      (read_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == cfg_meter)));
   assign state_wdata = {last_reg[WRITE_STAGE], tp_reg[WRITE_STAGE], tc_reg[WRITE_STAGE]};
 
   dfc_ram_1r1w #(
@@ -309,8 +364,9 @@ module dfc_meter #(
   end
 
   // Step the meter time. A timestamp behind by at most SKEW_NS keeps the
-  // meter's time. The time of the meter update right ahead is selected after
-  // its own subtraction, because its select has a large fan-out.
+  // meter's time, and so do a length fix and a read. The time of the meter
+  // update right ahead is selected after its own subtraction, because its
+  // select has a large fan-out.
   assign last_old_2 = prev_time_match_2_reg ? last_reg[TIME_STAGE+1] : base_last_2_reg;
 
   dfc_prefix_add #(
@@ -333,7 +389,7 @@ module dfc_meter #(
 
   assign since_last_2 = prev_time_match_2_reg ? loop_since_2 : base_since_2;
   assign behind_2 = since_last_2[TIME_W];
-  assign keep_last_2 = fix_reg[TIME_STAGE] ||
+  assign keep_last_2 = fix_reg[TIME_STAGE] || read_reg[TIME_STAGE] ||
       ((since_last_2 >= SKEW_FLOOR) && !init_reg[TIME_STAGE]);
   assign elapsed_2 = behind_2 ? {ELAPSED_W{1'b0}} :
       (|since_last_2[TIME_W-1:ELAPSED_W]) ? {ELAPSED_W{1'b1}} : since_last_2[ELAPSED_W-1:0];
@@ -393,6 +449,10 @@ module dfc_meter #(
     base_tp_6_reg          <= base_tp_5;
     prev_token_match_6_reg <= prev_token_match_5;
   end
+
+  // Tokens before the step, as the buckets pick them
+  assign tc_old_6 = prev_token_match_6_reg ? tc_loop_reg : base_tc_6_reg;
+  assign tp_old_6 = prev_token_match_6_reg ? tp_loop_reg : base_tp_6_reg;
 
   // Step both buckets
   dfc_meter_bucket #(
@@ -462,7 +522,7 @@ module dfc_meter #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       color_7_reg <= `DFC_COLOR_NONE;
       drop_7_reg  <= 1'b0;
     end else begin
@@ -472,7 +532,21 @@ module dfc_meter #(
     end
   end
 
-  assign out_color = color_7_reg;
-  assign out_drop  = drop_7_reg;
+  assign out_color       = color_7_reg;
+  assign out_drop        = drop_7_reg;
+
+  // Give a read the meter as the operations ahead of it left it
+  assign read_answer     = read_reg[TOKEN_STAGE];
+  assign read_configured = read_set_reg[TOKEN_STAGE];
+  assign read_enable     = read_enable_reg[TOKEN_STAGE];
+  assign read_cir        = cfg_reg[TOKEN_STAGE][CFG_CIR+:RATE_W];
+  assign read_pir        = cfg_reg[TOKEN_STAGE][CFG_PIR+:RATE_W];
+  assign read_cbs        = cfg_reg[TOKEN_STAGE][CFG_CBS+:BURST_W];
+  assign read_pbs        = cfg_reg[TOKEN_STAGE][CFG_PBS+:BURST_W];
+  assign read_aware      = cfg_reg[TOKEN_STAGE][CFG_AWARE];
+  assign read_drop_red   = cfg_reg[TOKEN_STAGE][CFG_DROP];
+  assign read_tc         = tc_old_6;
+  assign read_tp         = tp_old_6;
+  assign read_time       = last_reg[TOKEN_STAGE];
 
 endmodule

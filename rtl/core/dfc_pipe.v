@@ -1,5 +1,7 @@
 // Delay line for valid, upd and data
 
+`include "dfc_defs.vh"
+
 module dfc_pipe #(
     parameter DEPTH  = 7,
     parameter DATA_W = 8
@@ -14,15 +16,25 @@ module dfc_pipe #(
     output wire [DATA_W-1:0] out_data
 );
 
+  wire rst_unit;
   reg [DEPTH-1:0] valid_reg;
   reg [DEPTH-1:0] upd_reg;
   reg [DATA_W-1:0] data_reg[0:DEPTH-1];
 
   integer stage;
 
+  // Copy the port reset
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
   // Shift the markers
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       valid_reg <= {DEPTH{1'b0}};
       upd_reg   <= {DEPTH{1'b0}};
     end else begin

@@ -74,6 +74,10 @@ module dfc_rss (
   localparam LAYER_BYTES = `DFC_HV_BLOCK_BYTES;
   localparam TUNNEL_BIT = `DFC_PF_HV_BIT(`DFC_PF_TUNNEL);
 
+  // Reset copies
+  wire                        rst_unit;
+  wire                        rst_tables;
+
   // Update request
   reg                         key_write_reg;
   reg     [  TABLE_STAGE-1:0] table_write_pipe_reg;
@@ -133,13 +137,31 @@ module dfc_rss (
 
   integer                     index;
 
+  // Copy the port reset for the pipeline, and again for the hash types and
+  // written flags
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_UNIT_DEPTH)
+  ) u_rst_unit (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(rst_unit)
+  );
+
+  dfc_reset_copy #(
+      .DEPTH(`DFC_RST_GROUP_DEPTH - `DFC_RST_UNIT_DEPTH)
+  ) u_rst_tables (
+      .clk    (clk),
+      .rst_in (rst_unit),
+      .rst_out(rst_tables)
+  );
+
   // Accept a request while the marker is here
-  assign upd_ready = !rst && upd_valid && (upd_target == `DFC_TGT_RSS) && in_upd;
+  assign upd_ready = !rst_unit && upd_valid && (upd_target == `DFC_TGT_RSS) && in_upd;
   assign upd_rsp_valid = 1'b0;
   assign upd_rsp_data = {`DFC_UPD_RSP_W{1'b0}};
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       key_write_reg        <= 1'b0;
       table_write_pipe_reg <= {TABLE_STAGE{1'b0}};
     end else begin
@@ -167,7 +189,7 @@ module dfc_rss (
 
   // Hash types change at the handshake, so the header behind the slot sees them
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_tables) begin
       for (index = 0; index < CONTEXTS; index = index + 1) begin
         hash_type_reg[index] <= {TYPE_W{1'b0}};
       end
@@ -177,7 +199,7 @@ module dfc_rss (
   end
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_tables) begin
       table_written_reg <= {TABLE_DEPTH{1'b0}};
     end else if (table_write) begin
       table_written_reg[req_table_addr] <= 1'b1;
@@ -224,7 +246,7 @@ module dfc_rss (
 
   // Header markers
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       lookup_reg   <= {LAST_STAGE{1'b0}};
       selected_reg <= {LAST_STAGE{1'b0}};
     end else begin
@@ -306,7 +328,7 @@ module dfc_rss (
 
   // Output register
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_unit) begin
       out_valid_reg <= 1'b0;
       out_hash_reg  <= {HASH_W{1'b0}};
       out_queue_reg <= {QUEUE_W{1'b0}};

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ram/dfc_ram_sp.v
 rtl/ram/dfc_ram_1r1w.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_counter_bank.v
 rtl/core/dfc_prefix_add.v
 rtl/core/dfc_meter_refill.v

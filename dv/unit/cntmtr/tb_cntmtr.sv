@@ -14,8 +14,12 @@ module tb_cntmtr;
   localparam int FRAC_W = 24;
   localparam longint unsigned SKEW_NS = 1000;
   localparam logic [127:0] ELAPSED_MAX = (128'd1 << 40) - 1;
-  localparam logic [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = 4'd0;
-  localparam logic [`DFC_UPD_OP_W-1:0] UOP_MTR_WRITE = 4'd1;
+  localparam int TOK_W = `DFC_MTR_TOKEN_W;
+  localparam int RESET_DEPTH = `DFC_RST_UNIT_DEPTH;
+  localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_CNT_READ = `DFC_UOP_CNT_READ;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_MTR_WRITE = `DFC_UOP_MTR_WRITE;
+  localparam logic [`DFC_UPD_OP_W-1:0] UOP_MTR_READ = `DFC_UOP_MTR_READ;
   localparam logic [`DFC_UPD_OP_W-1:0] UOP_UNUSED = 4'd7;
 
   // Fixed meters of the directed cases
@@ -121,6 +125,7 @@ module tb_cntmtr;
 
   // Reference meters, tokens in bytes with FRAC_W fraction bits
   typedef struct {
+    bit           configured;
     bit           enabled;
     bit           aware;
     bit           drop_red;
@@ -165,13 +170,14 @@ module tb_cntmtr;
     int         meter;
   } expect_t;
 
-  request_t         requests          [$];
-  request_t         current;
-  bit               presenting = 1'b0;
-  bit               waiting = 1'b0;
-  logic     [127:0] rsp_expect;
-  int               rsp_deadline;
-  expect_t          expected          [int];
+  request_t                      requests          [$];
+  request_t                      current;
+  bit                            presenting = 1'b0;
+  bit                            waiting = 1'b0;
+  logic     [`DFC_UPD_RSP_W-1:0] rsp_expect;
+  bit                            rsp_meter;
+  int                            rsp_deadline;
+  expect_t                       expected          [int];
 
   // Frames longer than the window: ends given and not yet matched, and the
   // update held for each port, in the order the unit matches them
@@ -213,6 +219,11 @@ module tb_cntmtr;
   int            color_count             [4];
   int            drops = 0;
   int            reads_done = 0;
+  int            meter_reads = 0;
+  int            unconfigured_reads = 0;
+  int            disabled_reads = 0;
+  int            junk_headers = 0;
+  int            since_reset = 0;
   int            clears_done = 0;
   int            configs_done = 0;
   int            foreign_seen = 0;
@@ -272,12 +283,31 @@ module tb_cntmtr;
     requests.push_back(r);
   endfunction
 
+  function automatic void push_meter_read(int m);
+    request_t r;
+    r.target = `DFC_TGT_CNTMTR;
+    r.op = UOP_MTR_READ;
+    r.addr = {6'($urandom), 10'(m)};
+    r.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    requests.push_back(r);
+  endfunction
+
   function automatic void push_random_config(int m);
     logic [31:0] cir = rate_milli(rand_range(2000, 16000));
     logic [31:0] pir = cir + rate_milli(rand_range(0, 16000));
     logic [31:0] cbs = rand_range(1500, 20000);
     logic [31:0] pbs = cbs + rand_range(0, 20000);
     push_config(m, cir, pir, cbs, pbs, $urandom % 2, $urandom % 2, ($urandom % 8) != 0);
+  endfunction
+
+  // New rates and sizes for the meter of the full-rate phase, written
+  // between two of its headers
+  function automatic void push_same_config();
+    logic [31:0] cir = rate_milli(rand_range(20_000, 150_000));
+    logic [31:0] pir = cir + rate_milli(rand_range(0, 150_000));
+    logic [31:0] cbs = rand_range(1500, 20000);
+    logic [31:0] pbs = cbs + rand_range(0, 20000);
+    push_config(M_SAME, cir, pir, cbs, pbs, $urandom % 2, 1, ($urandom % 6) != 0);
   endfunction
 
   function automatic void push_touched_read();
@@ -295,11 +325,15 @@ module tb_cntmtr;
         model_bytes[b][i]   = 0;
       end
     end
-    for (int m = 0; m < METERS; m++) model_meter[m].enabled = 1'b0;
+    for (int m = 0; m < METERS; m++) begin
+      model_meter[m].configured = 1'b0;
+      model_meter[m].enabled = 1'b0;
+    end
   endfunction
 
   function automatic void model_config(request_t r, logic [63:0] at_ns);
     int m = r.addr[9:0];
+    model_meter[m].configured = 1'b1;
     model_meter[m].enabled = r.data[130];
     model_meter[m].aware = r.data[128];
     model_meter[m].drop_red = r.data[129];
@@ -310,6 +344,28 @@ module tb_cntmtr;
     model_meter[m].tc = 128'(r.data[95:64]) << FRAC_W;
     model_meter[m].tp = 128'(r.data[127:96]) << FRAC_W;
     model_meter[m].last = at_ns;
+  endfunction
+
+  // Whole meter as the headers and charges ahead of the read left it
+  function automatic logic [`DFC_UPD_RSP_W-1:0] model_meter_read(request_t r);
+    meter_t s = model_meter[r.addr[9:0]];
+    logic [`DFC_UPD_RSP_W-1:0] value = '0;
+    if (!s.configured) begin
+      unconfigured_reads++;
+      return value;
+    end
+    if (!s.enabled) disabled_reads++;
+    value[`DFC_MTR_RSP_CIR+:32] = s.cir;
+    value[`DFC_MTR_RSP_PIR+:32] = s.pir;
+    value[`DFC_MTR_RSP_CBS+:32] = s.cbs;
+    value[`DFC_MTR_RSP_PBS+:32] = s.pbs;
+    value[`DFC_MTR_RSP_AWARE] = s.aware;
+    value[`DFC_MTR_RSP_DROP] = s.drop_red;
+    value[`DFC_MTR_RSP_ENABLE] = s.enabled;
+    value[`DFC_MTR_RSP_TC+:TOK_W] = TOK_W'(s.tc);
+    value[`DFC_MTR_RSP_TP+:TOK_W] = TOK_W'(s.tp);
+    value[`DFC_MTR_RSP_TIME+:64] = s.last;
+    return value;
   endfunction
 
   function automatic logic [127:0] model_read(request_t r);
@@ -684,7 +740,9 @@ module tb_cntmtr;
     in_hv    = hv;
   endtask
 
-  // Compare what the unit shows in this cycle
+  // Compare what the unit shows in this cycle. A cycle that no header
+  // reaches shows no color and no response, except in the reset, because the
+  // unit copy clears the outputs a cycle after the port reset.
   task automatic check_outputs();
     if (expected.exists(cycle)) begin
       expect_t e = expected[cycle];
@@ -695,13 +753,24 @@ module tb_cntmtr;
                e.meter, out_color, out_meter_drop, e.color, e.drop);
       end
       expected.delete(cycle);
+    end else if (rst !== 1'b1 && (out_color !== `DFC_COLOR_NONE || out_meter_drop !== 1'b0)) begin
+      errors++;
+      $error("cycle %0d: color %0d drop %0b without a header", cycle, out_color, out_meter_drop);
     end
 
-    if (upd_rsp_valid) begin
+    if (upd_rsp_valid && rst !== 1'b1) begin
       if (!waiting) begin
         errors++;
-        $error("cycle %0d: response with no counter read pending", cycle);
-      end else if (upd_rsp_data !== {{(`DFC_UPD_RSP_W - 128) {1'b0}}, rsp_expect}) begin
+        $error("cycle %0d: response with no read pending", cycle);
+      end else if (upd_rsp_data !== rsp_expect && rsp_meter) begin
+        errors++;
+        $error({"cycle %0d: meter read gave config %h time %0d tokens %h/%h, ",
+                "expected config %h time %0d tokens %h/%h"}, cycle,
+                 upd_rsp_data[`DFC_MTR_RSP_ENABLE:0], upd_rsp_data[`DFC_MTR_RSP_TIME+:64],
+                 upd_rsp_data[`DFC_MTR_RSP_TC+:TOK_W], upd_rsp_data[`DFC_MTR_RSP_TP+:TOK_W],
+                 rsp_expect[`DFC_MTR_RSP_ENABLE:0], rsp_expect[`DFC_MTR_RSP_TIME+:64],
+                 rsp_expect[`DFC_MTR_RSP_TC+:TOK_W], rsp_expect[`DFC_MTR_RSP_TP+:TOK_W]);
+      end else if (upd_rsp_data !== rsp_expect) begin
         errors++;
         $error("cycle %0d: counter read gave packets %0d bytes %0d, expected %0d and %0d", cycle,
                upd_rsp_data[63:0], upd_rsp_data[127:64], rsp_expect[63:0], rsp_expect[127:64]);
@@ -709,8 +778,24 @@ module tb_cntmtr;
       waiting = 1'b0;
     end else if (waiting && cycle > rsp_deadline) begin
       errors++;
-      $error("cycle %0d: no response to a counter read", cycle);
+      $error("cycle %0d: no response to a read", cycle);
       waiting = 1'b0;
+    end
+  endtask
+
+  // Drive what a unit ahead may still hold while the reset copies clear this
+  // one. None of it may reach a counter, a meter or an output.
+  task automatic drive_junk();
+    header_t h = random_header();
+    h.ended = ($urandom % 2) != 0;
+    h.len   = 14'($urandom);
+    drive_header(h);
+    in_upd = 1'b0;
+    upd_valid = 1'b0;
+    if (h.valid) junk_headers++;
+    for (int port = 0; port < 2; port++) begin
+      end_valid[port] = ($urandom % 4) == 0;
+      end_len[port]   = 14'($urandom);
     end
   endtask
 
@@ -732,18 +817,31 @@ module tb_cntmtr;
     if (reset_now) begin
       model_reset();
       long_reset();
-      end_valid = 2'b00;
       expected.delete();
       requests.delete();
       presenting = 1'b0;
       waiting = 1'b0;
       slot_pos = first_pos;
-      in_valid = 1'b0;
-      in_upd = 1'b0;
-      upd_valid = 1'b0;
-      after_reset = 1'b1;
+      since_reset = 0;
+      drive_junk();
       return;
     end
+
+    // Leave the cycles of the unit copy to junk and those of the group copies
+    // empty, as the pipeline ahead does
+    if (since_reset <= GROUP_DEPTH + 1) since_reset++;
+    if (since_reset <= RESET_DEPTH) begin
+      drive_junk();
+      return;
+    end
+    if (since_reset <= GROUP_DEPTH) begin
+      in_valid  = 1'b0;
+      in_upd    = 1'b0;
+      upd_valid = 1'b0;
+      end_valid = 2'b00;
+      return;
+    end
+    after_reset = since_reset == GROUP_DEPTH + 1;
 
     marker = (slot_pos % SLOT_PERIOD) == SLOT_PERIOD - 1;
     slot_pos++;
@@ -799,15 +897,21 @@ module tb_cntmtr;
         model_config(current, now_ns);
         configs_done++;
       end else if (current.op == UOP_CNT_READ) begin
-        rsp_expect = model_read(current);
+        rsp_expect = {{(`DFC_UPD_RSP_W - 128) {1'b0}}, model_read(current)};
+        rsp_meter = 1'b0;
         rsp_deadline = cycle + RSP_TIMEOUT;
         waiting = 1'b1;
         reads_done++;
         if (current.data[0]) clears_done++;
+      end else if (current.op == UOP_MTR_READ) begin
+        rsp_expect = model_meter_read(current);
+        rsp_meter = 1'b1;
+        rsp_deadline = cycle + RSP_TIMEOUT;
+        waiting = 1'b1;
+        meter_reads++;
       end
       presenting = 1'b0;
     end
-    after_reset = 1'b0;
 
     if (h.valid) begin
       bit hold = 1'b0;
@@ -913,7 +1017,6 @@ module tb_cntmtr;
   endtask
 
   initial begin
-    int failures;
     rst = 1'b1;
     model_reset();
     dscp_color = '0;
@@ -942,16 +1045,20 @@ module tb_cntmtr;
     drain_requests();
     run(200);
 
-    // Every header on one counter and one meter, with reads at the slots
+    // Every header on one counter and one meter, with reads at the slots and
+    // new configurations between two headers of that meter
     start_phase(PH_SAME, "one counter and one meter at full rate");
-    repeat (150) begin
+    for (int i = 0; i < 150; i++) begin
       push_read($urandom % BANKS, 5, $urandom % 2);
+      if (i % 8 == 7) push_same_config();
+      else push_meter_read(M_SAME);
       run(SLOT_PERIOD * 2);
     end
 
     start_phase(PH_ABA, "A B A and A B patterns");
     repeat (250) begin
       push_read($urandom % BANKS, 100 + $urandom % 2, $urandom % 2);
+      push_meter_read(($urandom % 2) != 0 ? M_A : M_B);
       run(SLOT_PERIOD * 2);
     end
 
@@ -976,6 +1083,9 @@ module tb_cntmtr;
           r.data = {8{$urandom}};
           requests.push_back(r);
         end
+        3:
+        push_meter_read((($urandom % 8) == 0) ? rand_range(64, METERS - 1
+                        ) : $urandom % RANDOM_METERS);
         default: push_touched_read();
       endcase
       run(SLOT_PERIOD);
@@ -999,7 +1109,10 @@ module tb_cntmtr;
     run(4 * 500);
 
     start_phase(PH_SKEW, "port skew on one meter");
-    run(3000);
+    repeat (60) begin
+      push_meter_read(M_SKEW);
+      run(50);
+    end
 
     start_phase(PH_SAT, "elapsed time saturation");
     sat_ts = now_ns;
@@ -1009,7 +1122,8 @@ module tb_cntmtr;
     // Frames longer than the window, with ends before and after their headers
     start_phase(PH_LONG, "long frames with held updates and charges");
     for (int i = 0; i < 1000; i++) begin
-      push_touched_read();
+      if (i % 4 == 3) push_meter_read(($urandom % 2) != 0 ? M_THIN : M_FAST);
+      else push_touched_read();
       run(SLOT_PERIOD);
     end
 
@@ -1032,6 +1146,7 @@ module tb_cntmtr;
       for (int b = 0; b < BANKS; b++) begin
         if (lost.cnt_v[b]) push_read(b, lost.cnt[b], 1'b0);
       end
+      if (lost.mtr_v) push_meter_read(lost.mtr);
       configure_all();
       drain_requests();
     end
@@ -1039,6 +1154,7 @@ module tb_cntmtr;
     start_phase(PH_LONG_SAME, "long frames on one counter and one meter");
     repeat (100) begin
       push_read($urandom % BANKS, 5, $urandom % 2);
+      push_meter_read(M_SAME);
       run(SLOT_PERIOD * 2);
     end
 
@@ -1058,6 +1174,15 @@ module tb_cntmtr;
     drain_requests();
     run(1000);
 
+    // Reset for one cycle, so that operations in flight meet the reset copies
+    // alone, then read a meter that was configured before it
+    first_pos = SLOT_PERIOD - 1;
+    run(333 + $urandom % 7);
+    reset_for(1);
+    push_meter_read(M_SAME);
+    drain_requests();
+    run(200);
+
     // Reset again with a meter write as the first update
     first_pos = SLOT_PERIOD - 1;
     run(333 + $urandom % 7);
@@ -1071,8 +1196,10 @@ module tb_cntmtr;
       run(SLOT_PERIOD * 2);
     end
 
-    // Read every touched counter with clear, then a sample again
-    start_phase(PH_SWEEP, "final counter sweep");
+    // Read every touched counter with clear, then a sample again, and every
+    // meter of the tests
+    start_phase(PH_SWEEP, "final counter and meter sweep");
+    for (int m = 0; m < 64; m++) push_meter_read(m);
     foreach (touched_list[i]) push_read(touched_list[i] / COUNTERS, touched_list[i] % COUNTERS, 1);
     for (int i = 0; i < 32 && i < touched_list.size(); i++) begin
       push_read(touched_list[i] / COUNTERS, touched_list[i] % COUNTERS, $urandom % 2);
@@ -1081,12 +1208,14 @@ module tb_cntmtr;
     run(2 * COLOR_LAT);
 
     // Results
-    failures = u_dut.u_cntmtr_checker.failures;
     $display("[%0d] %0d headers, %0d colors checked (none %0d, green %0d, yellow %0d, red %0d)",
              cycle, headers, colors_checked, color_count[0], color_count[1], color_count[2],
              color_count[3]);
     $display("[%0d] %0d drops, %0d reads, %0d clears, %0d configs, %0d foreign requests", cycle,
              drops, reads_done, clears_done, configs_done, foreign_seen);
+    $display("[%0d] %0d meter reads, %0d of unconfigured and %0d of disabled meters", cycle,
+             meter_reads, unconfigured_reads, disabled_reads);
+    $display("[%0d] %0d headers driven while the reset copy was high", cycle, junk_headers);
     $display("[%0d] %0d resets, %0d first-cycle updates, %0d aware colors, %0d skew keeps", cycle,
              resets, first_cycle_updates, aware_checked, skew_kept);
     $display("[%0d] slow bucket %0d of %0d green, clock step %0d of %0d green", cycle, slow_green,
@@ -1112,23 +1241,27 @@ module tb_cntmtr;
         foreign_seen < 10 || first_cycle_updates < 3 || aware_checked < 500 ||
         skew_kept < 100 || expected.size() != 0 || long_direct < 100 || long_held < 100 ||
         charges_more < 30 || charges_less < 30 || floors < 10 || caps < 10 ||
-        held_discarded < 1) begin
+        held_discarded < 1 || meter_reads < 500 || unconfigured_reads < 20 ||
+        disabled_reads < 10 || junk_headers < 5) begin
       errors++;
       $error("coverage short or outputs left unchecked (%0d pending)", expected.size());
     end
 
-    $display("%0d errors, %0d assertion failures", errors, failures);
-    if (errors == 0 && failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    $display("%0d errors, %0d assertion failures in the checkers", errors, dfc_check_pkg::failures);
+    if (errors == 0 && dfc_check_pkg::failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_cntmtr: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
+    end
   end
 
   // Watchdog
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $error("watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
     $display("TEST FAILED");
-    $finish;
+    $fatal(1, "watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
   end
 
 endmodule

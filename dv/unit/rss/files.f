@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ram/dfc_ram_sp.v
+rtl/core/dfc_reset_copy.v
 rtl/core/dfc_toeplitz.v
 rtl/core/dfc_rss.v
 dv/models/fakeram7_256x256.v

@@ -33,6 +33,8 @@ module tb_rss;
   localparam int L3_IPV4 = 1;
   localparam int L3_IPV6 = 2;
   localparam longint MAX_CYCLES = 200000;
+  localparam int RESET_DEPTH = `DFC_RST_UNIT_DEPTH;
+  localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
   typedef logic [HV_W-1:0] hv_t;
   typedef logic [LS_W-1:0] ls_t;
@@ -138,6 +140,8 @@ module tb_rss;
   longint reset_at;
   bit marker_last;
   bit rst_last;
+  int quiet_left;
+  int junk_headers;
 
   // Counts for the summary
   int headers_checked;
@@ -450,10 +454,28 @@ module tb_rss;
                want.what, out_rss_valid, out_rss_hash, out_rss_queue, want.valid, want.hash,
                want.queue);
       end
-    end else if (out_rss_valid !== 1'b0) begin
+    end else if (out_rss_valid !== 1'b0 && !rst_last) begin
       errors++;
       $error("cycle %0d: rss_valid with no RSS header due", cycle);
     end
+  endtask
+
+  // Drive the cycles after the port reset in which the reset copies still
+  // clear the unit, as the pipeline ahead does: what a unit ahead may still
+  // hold while the unit copy is high, then nothing while the table copy is
+  // high. None of it may reach an output.
+  task automatic drive_quiet(input bit junk);
+    header_t header = random_header();
+    upd_valid = 1'b0;
+    in_upd = 1'b0;
+    in_valid = junk && ($urandom_range(99) < header_percent);
+    if (in_valid) junk_headers++;
+    in_hv = header.hv;
+    in_ls = header.ls;
+    in_meta = header.meta;
+    marker_last = 1'b0;
+    rst_last = 1'b0;
+    slot_pos = UPD_SLOT_A;
   endtask
 
   // Look at the handshake of the inputs driven in the cycle that just ended
@@ -497,12 +519,17 @@ module tb_rss;
       $display("tb_rss: cycle %0d, reset for %0d cycles", cycle, reset_length);
     end else if (reset_active && reset_left == 0) begin
       reset_active = 1'b0;
-      slot_pos = UPD_SLOT_A;
+      quiet_left = GROUP_DEPTH;
       request_queue.push_front(key_request($urandom_range(CONTEXTS - 1), random_key(),
                                            4'($urandom_range(15, 1))));
     end
     if (reset_active) reset_left--;
     rst = reset_active;
+    if (!reset_active && quiet_left > 0) begin
+      quiet_left--;
+      drive_quiet(quiet_left >= GROUP_DEPTH - RESET_DEPTH);
+      return;
+    end
 
     marker = (slot_pos == UPD_SLOT_A) || (slot_pos == UPD_SLOT_B);
     next_marker = ((slot_pos + 1) % FRAME == UPD_SLOT_A) || ((slot_pos + 1) % FRAME == UPD_SLOT_B);
@@ -700,14 +727,12 @@ module tb_rss;
   always @(posedge clk) begin
     cycle++;
     if (cycle > MAX_CYCLES) begin
-      $error("watchdog: no finish after %0d cycles", MAX_CYCLES);
       $display("TEST FAILED");
-      $finish;
+      $fatal(1, "watchdog: no finish after %0d cycles", MAX_CYCLES);
     end
   end
 
   initial begin
-    int failures;
     int missing;
 
     rst = 1'b1;
@@ -738,11 +763,14 @@ module tb_rss;
     focus_pending = 1'b0;
     marker_last = 1'b0;
     rst_last = 1'b1;
+    quiet_left = 0;
+    junk_headers = 0;
     foreach (model_key[c]) model_key[c] = '0;
     model_reset();
 
-    // Reset from random state, with an update in the first cycle after it
-    $display("tb_rss: reset, then a key write in the first cycle after it");
+    // Reset from random state, with an update in the first cycle after the
+    // reset copies
+    $display("tb_rss: reset, then a key write in the first cycle the unit takes");
     run(3 * FRAME);
 
     // Tables read empty before they are written
@@ -785,17 +813,25 @@ module tb_rss;
       end
     end
     errors += missing;
+    if (junk_headers == 0) begin
+      errors++;
+      $error("no header was driven while the reset copy was high");
+    end
 
-    failures = errors + u_dut.u_rss_checker.failures;
     $display("tb_rss: %0d cycles, %0d headers checked (%0d hashed, %0d published), %0d updates",
              cycle, headers_checked, hashed_checked, published_checked, updates_taken);
     $display("tb_rss: %0d headers next to updates (%0d in the written group), %0d resets",
              focus_headers, focus_group_hits, resets_done);
-    $display("tb_rss: %0d testbench errors, %0d assertion failures", errors,
-             u_dut.u_rss_checker.failures);
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    $display("tb_rss: %0d headers while the reset copy was high", junk_headers);
+    $display("tb_rss: %0d testbench errors, %0d assertion failures in the checkers", errors,
+             dfc_check_pkg::failures);
+    if (errors == 0 && dfc_check_pkg::failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_rss: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
+    end
   end
 
 endmodule
