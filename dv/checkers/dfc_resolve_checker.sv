@@ -4,12 +4,12 @@
 
 module dfc_resolve_checker #(
     parameter int STAGE = 0,
-    // Registers ahead of the resolve input (stage cycle 6): the parser,
-    // compress and the stages before it on the lookup path, and at least the
-    // engine's bus register and the stage hop on the update bus
-    parameter int LOOKUP_OFFSET = `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * STAGE +
-        `DFC_KB_LAT + `DFC_WC_LAT,
-    parameter int UPDATE_OFFSET = 2
+    // Registers from the port reset to the resolve input (stage cycle 6): the ingress issue
+    // register, the parser, compress and the stages ahead on the lookup path, and the decode
+    // queue, sequencer state, bus register and stage hop on the update bus
+    parameter int LOOKUP_OFFSET = `DFC_ING_LAT + `DFC_PARSE_LAT + `DFC_CMP_LAT +
+        `DFC_STAGE_LAT * STAGE + `DFC_KB_LAT + `DFC_WC_LAT,
+    parameter int UPDATE_OFFSET = 4
 ) (
     input logic clk,
     input logic rst_port,

@@ -3,14 +3,14 @@
 `include "dfc_defs.vh"
 
 module dfc_wcam_checker #(
-    parameter STAGE    = 0,
+    parameter STAGE = 0,
     parameter WC_RULES = 1024,
-    // Registers ahead of the wcam's first input (the early marker in stage
-    // cycle 1): the parser, compress and the stages before it on the lookup
-    // path, and at least the engine's bus register and the stage hop on the
-    // update bus
-    parameter LOOKUP_OFFSET = `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_STAGE_LAT * STAGE + 1,
-    parameter UPDATE_OFFSET = 2
+    // Registers from the port reset to the wcam's first input (the early marker in stage cycle 1):
+    // the ingress issue register, the parser, compress and the stages ahead on the lookup path,
+    // and the decode queue, sequencer state, bus register and stage hop on the update bus
+    parameter LOOKUP_OFFSET = `DFC_ING_LAT + `DFC_PARSE_LAT + `DFC_CMP_LAT +
+        `DFC_STAGE_LAT * STAGE + 1,
+    parameter UPDATE_OFFSET = 4
 ) (
     input logic                                                           clk,
     input logic                                                           rst_port,
