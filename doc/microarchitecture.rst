@@ -21,15 +21,15 @@ Unit           Job                                 Latency (cycles)
 dfc_ingress    capture, header queues, slot issue  1
 dfc_parser     header vector                       12
 dfc_compress   class codes                         3
-dfc_stage      keybuild, exact, wcam, resolve      9 per stage
+dfc_stage      keybuild, exact, wcam, resolve      10 per stage
 post section   RSS, meters, counter issue          7
 dfc_result     result record                       1
 =============  ==================================  ================
 
-L is 24 + 9 x stages, so 60 for receive and 33 for transmit. Cycle 0 is the
+L is 24 + 10 x stages, so 64 for receive and 34 for transmit. Cycle 0 is the
 acceptance cycle, in which the ingress picks the header from its queue. The
 ingress output register holds it in cycle 1, the parser output in cycle 13,
-the compress output in cycle 16, stage *s* output in cycle 25 + 9 *s*, and
+the compress output in cycle 16, stage *s* output in cycle 26 + 10 *s*, and
 ``m_res`` in cycle L.
 
 Every pipeline register carries ``valid`` (a header is present) and ``upd``
@@ -177,7 +177,7 @@ dfc_stage and its units
 
 ``dfc_stage`` (parameters ``STAGE``, ``NUM_STAGES``, ``WC_RULES``,
 ``EX_BUCKETS``) takes ``in_valid``, ``in_upd``, ``in_meta``, ``in_hv``,
-``in_cls``, ``in_ls`` and gives the same set nine cycles later, with ``ls``
+``in_cls``, ``in_ls`` and gives the same set ten cycles later, with ``ls``
 merged. A header looks up in this stage when it is valid, ``ls`` is active and
 ``ls`` names this stage. Otherwise the stage passes it through unchanged.
 
@@ -186,17 +186,59 @@ Unit                  In (stage cycle)                        Out (stage cycle)
 ====================  ======================================  ============================
 dfc_keybuild          lookup, upd, epoch, group, hv, cls (0)  ex_key, ex_en, wc_key (2)
 dfc_exact             lookup and ex_en, upd, epoch, key (2)   ex_hit, ex_action (7)
-dfc_wcam              lookup, upd, epoch, wc_key (2)          wc_hit, wc_index (5)
+dfc_wcam              lookup, upd, epoch, wc_key (2)          wc_hit, wc_index (6)
                       upd_early (1)
-dfc_resolve           lookup, upd, epoch, group, wc, ls (5)   ls merged (9)
+dfc_resolve           lookup, upd, epoch, group, wc, ls (6)   ls merged (10)
                       ex_hit, ex_action (7)
 ====================  ======================================  ============================
+
+``dfc_resolve`` registers the exact result in its first cycle, beside the
+action RAM read, and picks the action in the next one.
 
 ``wc_index`` is the physical rule index (physical segment times 64 plus the
 rule within it). ``dfc_wcam`` searches logical segment positions 0 to
 ``WC_RULES``/64 - 1, each mapped to a physical segment through the header
 epoch's copy of the segment map. The spare positions at the end of the map
 are not searched.
+
+Every signal between the segment columns and the rest of the stage starts and
+ends at a flop. The tiles are read in stage cycle 2, and each segment
+registers its lowest match for cycle 4. The wcam registers the hit and rule
+of every segment once more in flops beside the segment pins
+(``seg_hit_rx_reg``, ``seg_rule_rx_reg``), and the map select and the
+position encoder work on these in cycle 5. On the way in, the key and the
+lookup come from the keybuild output registers, the row write from the copy
+beside each group of six segments, and the visibility of the header's epoch
+from ``vis_view_reg``. That register is loaded from the next state of the
+visibility registers, so a header sees exactly the bits that they hold in its
+cycle 3.
+
+A header reads its epoch's segment map in cycle 3 and carries it to the
+select in cycle 5. A swap in the update slot right behind the header lands
+at the end of cycle 3, so the header never sees it, while a swap in the slot
+ahead of it is already in the map.
+
+Each unit of the stage registers the port reset once (``rst_unit``, depth 1),
+and the stage's own carry pipes take a copy of their own (``rst_glue``). The
+pipeline ``valid`` and ``upd`` bits, the wcam's applied update and segment
+maps, the resolve defaults and the exact stash are cleared from these copies.
+The large table state takes a second copy of depth 1 from its unit's copy.
+
+==============  ===================  ======================================================
+Unit            Second copy          State it clears
+==============  ===================  ======================================================
+dfc_keybuild    ``rst_profiles[e]``  the 16 profiles of epoch copy *e* (12,208 flops)
+dfc_exact       ``rst_table[t]``     the visibility of table *t* (8,192 flops on receive)
+dfc_wcam        ``rst_group[g]``     the visibility of the six segments of group *g*
+==============  ===================  ======================================================
+
+The stage input is 16 registers behind the port reset on the lookup path (the
+ingress issue register, the parser and compress), plus ten for each stage
+ahead of it, and the stage units are 4 behind it on the update bus (decode
+queue, sequencer state, bus register and the stage hop). Every copy is
+therefore clear before the first header or request reaches its unit. The
+checkers of keybuild, exact, wcam, resolve and the stage hold these offsets
+as parameters and check each copy against the port reset.
 
 dfc_update
 ~~~~~~~~~~
@@ -481,8 +523,8 @@ visibility views and swaps the map entries. These changes land in the same
 cycle as before the hops, between the header ahead of the update slot and
 the header behind it. The engine sees the wcam's transfer in the update slot
 itself, and the action write that follows a burst row (ACT_WRITE) reaches
-the resolve unit at its marker three cycles later, in the same update slot,
-with no cycle to spare.
+the resolve unit three cycles after the transfer, one cycle ahead of the
+resolve marker, in the same update slot.
 
 The view copy passes the hops with the requests, so every unit copies its
 views one cycle after the engine's pulse. During the commit drain only row

@@ -353,8 +353,10 @@ The lowest-bit encoder is proved alone at the three widths that the wildcard
 memory uses (64 rules, 16 and 8 positions), with k = 2. The wildcard memory
 is proved with 256 rules (four positions and six segments), with k = 6. Its
 stride tiles are replaced by free read data, so every match vector and every
-update is covered, and the proof checks both encode levels against the
-vectors that reach them.
+update is covered. The proof checks both encode levels against the vectors
+that reach them, the second level on the registers that receive the segment
+results, and it checks that the select uses the map that the header's epoch
+had in its cycle 3.
 
 The exact table is proved with four buckets per table, with k = 1. Its RAM
 reads and both hashes are replaced by free values, so the proof covers every
@@ -447,6 +449,10 @@ dfc_wcam               A segment's hit and rule are the lowest     ``a_segment_l
 dfc_wcam               A lookup's hit and index come from the      ``a_position_lowest``
                        lowest position whose segment hits
                        (``wc_position_lowest``)
+dfc_wcam               A header selects with the map of its epoch  ``a_header_map``
+                       as it was in its cycle 3, so a swap in the
+                       slot behind it is not seen
+                       (``wc_header_map``)
 dfc_exact              A lookup hits exactly when an entry holds   ``hit_is_visible_match``
 (``select``)           its key and is visible in its epoch
                        (``ex_hit_visible``)
