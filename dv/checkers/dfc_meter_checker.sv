@@ -27,7 +27,7 @@ module dfc_meter_checker #(
     input logic                      token_active,
     input logic                      token_charge,
     input logic                      token_read,
-    input logic                      read_configured,
+    input logic                      read_enable,
     input logic [$clog2(METERS)-1:0] token_meter,
     input logic [              55:0] tc_old,
     input logic [              55:0] tp_old,
@@ -153,13 +153,13 @@ module dfc_meter_checker #(
     $error("%m: meter %0d charged before its configuration since reset", token_meter);
   end
 
-  // A read finds a meter configured exactly when a configuration went ahead of it
-  read_sees_configuration :
-  assert property (token_read |-> read_configured == tokens_known[token_meter])
+  // A read finds a meter enabled only when a configuration went ahead of it
+  read_after_config :
+  assert property (token_read && read_enable |-> tokens_known[token_meter])
   else begin
     failures++;
     dfc_check_pkg::count_failure();
-    $error("%m: read of meter %0d gives configured %0b", token_meter, read_configured);
+    $error("%m: read of meter %0d finds it enabled before its configuration", token_meter);
   end
 
 endmodule
@@ -167,24 +167,24 @@ endmodule
 bind dfc_meter dfc_meter_checker #(
     .METERS(METERS)
 ) u_meter_checker (
-    .clk            (clk),
-    .rst_port       (rst),
-    .rst            (rst_unit),
-    .rst_flags      (rst_flags),
-    .op_valid       (in_valid || fix_valid || cfg_valid || read_valid),
-    .time_active    (active[TIME_STAGE]),
-    .time_charge    (active[TIME_STAGE] && !init_reg[TIME_STAGE]),
-    .time_read      (read_reg[TIME_STAGE]),
-    .time_meter     (meter_reg[TIME_STAGE]),
-    .time_old       (last_old_2),
-    .time_new       (keep_last_2 ? last_old_2 : ts_reg[TIME_STAGE]),
-    .token_active   (active[TOKEN_STAGE]),
-    .token_charge   (active[TOKEN_STAGE] && !init_reg[TOKEN_STAGE]),
-    .token_read     (read_reg[TOKEN_STAGE]),
-    .read_configured(read_configured),
-    .token_meter    (meter_reg[TOKEN_STAGE]),
-    .tc_old         (tc_old_6),
-    .tp_old         (tp_old_6),
-    .tc_new         (tc_new_6),
-    .tp_new         (tp_new_6)
+    .clk         (clk),
+    .rst_port    (rst),
+    .rst         (rst_unit),
+    .rst_flags   (rst_flags),
+    .op_valid    (in_valid || fix_valid || cfg_valid || read_valid),
+    .time_active (active[TIME_STAGE]),
+    .time_charge (active[TIME_STAGE] && !init_reg[TIME_STAGE]),
+    .time_read   (read_reg[TIME_STAGE]),
+    .time_meter  (meter_reg[TIME_STAGE]),
+    .time_old    (last_old_2),
+    .time_new    (keep_last_2 ? last_old_2 : ts_reg[TIME_STAGE]),
+    .token_active(active[TOKEN_STAGE]),
+    .token_charge(active[TOKEN_STAGE] && !init_reg[TOKEN_STAGE]),
+    .token_read  (read_reg[TOKEN_STAGE]),
+    .read_enable (read_enable),
+    .token_meter (meter_reg[TOKEN_STAGE]),
+    .tc_old      (tc_old_6),
+    .tp_old      (tp_old_6),
+    .tc_new      (tc_new_6),
+    .tp_new      (tp_new_6)
 );

@@ -40,7 +40,6 @@ module dfc_meter_formal #(
   logic [               1:0] out_color;
   logic                      out_drop;
   logic                      read_answer;
-  logic                      read_configured;
   logic                      read_enable;
   logic [        RATE_W-1:0] read_cir;
   logic [        RATE_W-1:0] read_pir;
@@ -73,42 +72,41 @@ module dfc_meter_formal #(
   dfc_meter #(
       .METERS(METERS)
   ) u_meter (
-      .clk            (clk),
-      .rst            (rst),
-      .time_ns        (time_ns),
-      .in_valid       (in_valid),
-      .in_meter       (in_meter),
-      .in_ts          (in_ts),
-      .in_len         (in_len),
-      .in_pre_color   (in_pre_color),
-      .fix_valid      (fix_valid),
-      .fix_meter      (fix_meter),
-      .fix_color      (fix_color),
-      .fix_delta      (fix_delta),
-      .cfg_valid      (cfg_valid),
-      .cfg_meter      (cfg_meter),
-      .cfg_cir        (cfg_cir),
-      .cfg_pir        (cfg_pir),
-      .cfg_cbs        (cfg_cbs),
-      .cfg_pbs        (cfg_pbs),
-      .cfg_aware      (cfg_aware),
-      .cfg_drop_red   (cfg_drop_red),
-      .cfg_enable     (cfg_enable),
-      .read_valid     (read_valid),
-      .out_color      (out_color),
-      .out_drop       (out_drop),
-      .read_answer    (read_answer),
-      .read_configured(read_configured),
-      .read_enable    (read_enable),
-      .read_cir       (read_cir),
-      .read_pir       (read_pir),
-      .read_cbs       (read_cbs),
-      .read_pbs       (read_pbs),
-      .read_aware     (read_aware),
-      .read_drop_red  (read_drop_red),
-      .read_tc        (read_tc),
-      .read_tp        (read_tp),
-      .read_time      (read_time)
+      .clk          (clk),
+      .rst          (rst),
+      .time_ns      (time_ns),
+      .in_valid     (in_valid),
+      .in_meter     (in_meter),
+      .in_ts        (in_ts),
+      .in_len       (in_len),
+      .in_pre_color (in_pre_color),
+      .fix_valid    (fix_valid),
+      .fix_meter    (fix_meter),
+      .fix_color    (fix_color),
+      .fix_delta    (fix_delta),
+      .cfg_valid    (cfg_valid),
+      .cfg_meter    (cfg_meter),
+      .cfg_cir      (cfg_cir),
+      .cfg_pir      (cfg_pir),
+      .cfg_cbs      (cfg_cbs),
+      .cfg_pbs      (cfg_pbs),
+      .cfg_aware    (cfg_aware),
+      .cfg_drop_red (cfg_drop_red),
+      .cfg_enable   (cfg_enable),
+      .read_valid   (read_valid),
+      .out_color    (out_color),
+      .out_drop     (out_drop),
+      .read_answer  (read_answer),
+      .read_enable  (read_enable),
+      .read_cir     (read_cir),
+      .read_pir     (read_pir),
+      .read_cbs     (read_cbs),
+      .read_pbs     (read_pbs),
+      .read_aware   (read_aware),
+      .read_drop_red(read_drop_red),
+      .read_tc      (read_tc),
+      .read_tp      (read_tp),
+      .read_time    (read_time)
   );
 
   // Start from reset, with one operation per cycle. The reset copies still
@@ -182,8 +180,7 @@ module dfc_meter_formal #(
       assert (!read_answer || !tokens_known_reg[token_meter] ||
               ((read_tc == tc_model[token_meter]) && (read_tp == tp_model[token_meter])));
       mt_read_time : assert (!read_answer || (read_time == read_time_reg[TOKEN_STAGE]));
-      mt_read_configured :
-      assert (!read_answer || (read_configured == tokens_known_reg[token_meter]));
+      mt_read_after_config : assert (!read_answer || !read_enable || tokens_known_reg[token_meter]);
     end
   end
 

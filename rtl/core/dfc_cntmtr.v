@@ -75,7 +75,6 @@ module dfc_cntmtr #(
 
   // Meter read response
   wire                        read_answer;
-  wire                        read_configured;
   wire                        read_enable;
   wire    [       RATE_W-1:0] read_cir;
   wire    [       RATE_W-1:0] read_pir;
@@ -188,7 +187,7 @@ module dfc_cntmtr #(
     );
   end
 
-  // Lay out a meter read, all zero for a meter not configured since reset
+  // Lay out a meter read, all zero for a meter that is not enabled
   always @* begin
     mtr_rsp_next = {RSP_USED_W{1'b0}};
     mtr_rsp_next[`DFC_MTR_RSP_CIR+:RATE_W] = read_cir;
@@ -213,7 +212,7 @@ module dfc_cntmtr #(
 
   always @(posedge clk) begin
     if (read_answer) begin
-      mtr_rsp_reg <= read_configured ? mtr_rsp_next : {RSP_USED_W{1'b0}};
+      mtr_rsp_reg <= read_enable ? mtr_rsp_next : {RSP_USED_W{1'b0}};
     end
   end
 
@@ -241,42 +240,41 @@ module dfc_cntmtr #(
   dfc_meter #(
       .METERS(METERS)
   ) u_meter (
-      .clk            (clk),
-      .rst            (rst),
-      .time_ns        (time_ns),
-      .in_valid       (hdr_meter_v),
-      .in_meter       (in_ls[`DFC_LS_MTR+:METER_W]),
-      .in_ts          (in_meta[`DFC_META_TS+:`DFC_TIME_W]),
-      .in_len         (hdr_len),
-      .in_pre_color   (pre_color),
-      .fix_valid      (fix_valid && fix_meter_v),
-      .fix_meter      (fix_meter),
-      .fix_color      (fix_color),
-      .fix_delta      (fix_delta),
-      .cfg_valid      (mtr_write),
-      .cfg_meter      (upd_addr[METER_W-1:0]),
-      .cfg_cir        (upd_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W]),
-      .cfg_pir        (upd_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W]),
-      .cfg_cbs        (upd_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W]),
-      .cfg_pbs        (upd_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W]),
-      .cfg_aware      (upd_data[`DFC_UPD_MTR_AWARE]),
-      .cfg_drop_red   (upd_data[`DFC_UPD_MTR_DROP]),
-      .cfg_enable     (upd_data[`DFC_UPD_MTR_ENABLE]),
-      .read_valid     (mtr_read),
-      .out_color      (out_color),
-      .out_drop       (out_meter_drop),
-      .read_answer    (read_answer),
-      .read_configured(read_configured),
-      .read_enable    (read_enable),
-      .read_cir       (read_cir),
-      .read_pir       (read_pir),
-      .read_cbs       (read_cbs),
-      .read_pbs       (read_pbs),
-      .read_aware     (read_aware),
-      .read_drop_red  (read_drop_red),
-      .read_tc        (read_tc),
-      .read_tp        (read_tp),
-      .read_time      (read_time)
+      .clk          (clk),
+      .rst          (rst),
+      .time_ns      (time_ns),
+      .in_valid     (hdr_meter_v),
+      .in_meter     (in_ls[`DFC_LS_MTR+:METER_W]),
+      .in_ts        (in_meta[`DFC_META_TS+:`DFC_TIME_W]),
+      .in_len       (hdr_len),
+      .in_pre_color (pre_color),
+      .fix_valid    (fix_valid && fix_meter_v),
+      .fix_meter    (fix_meter),
+      .fix_color    (fix_color),
+      .fix_delta    (fix_delta),
+      .cfg_valid    (mtr_write),
+      .cfg_meter    (upd_addr[METER_W-1:0]),
+      .cfg_cir      (upd_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W]),
+      .cfg_pir      (upd_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W]),
+      .cfg_cbs      (upd_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W]),
+      .cfg_pbs      (upd_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W]),
+      .cfg_aware    (upd_data[`DFC_UPD_MTR_AWARE]),
+      .cfg_drop_red (upd_data[`DFC_UPD_MTR_DROP]),
+      .cfg_enable   (upd_data[`DFC_UPD_MTR_ENABLE]),
+      .read_valid   (mtr_read),
+      .out_color    (out_color),
+      .out_drop     (out_meter_drop),
+      .read_answer  (read_answer),
+      .read_enable  (read_enable),
+      .read_cir     (read_cir),
+      .read_pir     (read_pir),
+      .read_cbs     (read_cbs),
+      .read_pbs     (read_pbs),
+      .read_aware   (read_aware),
+      .read_drop_red(read_drop_red),
+      .read_tc      (read_tc),
+      .read_tp      (read_tp),
+      .read_time    (read_time)
   );
 
   // Bits this unit never reads

@@ -36,7 +36,6 @@ module dfc_meter #(
     output wire       out_drop,
 
     output wire                        read_answer,
-    output wire                        read_configured,
     output wire                        read_enable,
     output wire [ `DFC_MTR_RATE_W-1:0] read_cir,
     output wire [ `DFC_MTR_RATE_W-1:0] read_pir,
@@ -99,7 +98,6 @@ module dfc_meter #(
   reg     [ LAST_STAGE:1] init_reg;
   reg     [ LAST_STAGE:1] fix_reg;
   reg     [TOKEN_STAGE:1] read_reg;
-  reg     [TOKEN_STAGE:1] read_set_reg;
   reg     [TOKEN_STAGE:1] read_enable_reg;
   wire    [ LAST_STAGE:1] active;
   reg     [  METER_W-1:0] meter_reg              [              1:LAST_STAGE];
@@ -127,7 +125,6 @@ module dfc_meter #(
 
   // Configuration and state RAMs
   reg     [   METERS-1:0] enabled_reg;
-  reg     [   METERS-1:0] configured_reg;
   reg     [    CFG_W-1:0] init_cfg_1_reg;
   wire                    cfg_ram_en;
   wire    [  METER_W-1:0] cfg_ram_addr;
@@ -223,7 +220,6 @@ module dfc_meter #(
 
   // Carry the flags of a read
   always @(posedge clk) begin
-    read_set_reg    <= {read_set_reg[TOKEN_STAGE-1:1], configured_reg[cfg_meter]};
     read_enable_reg <= {read_enable_reg[TOKEN_STAGE-1:1], enabled_reg[cfg_meter]};
   end
 
@@ -290,14 +286,12 @@ module dfc_meter #(
     tp_loop_reg <= tp_new_6;
   end
 
-  // Update the enable and configured flags
+  // Update the enable flags
   always @(posedge clk) begin
     if (rst_flags) begin
-      enabled_reg    <= {METERS{1'b0}};
-      configured_reg <= {METERS{1'b0}};
+      enabled_reg <= {METERS{1'b0}};
     end else if (cfg_valid) begin
-      enabled_reg[cfg_meter]    <= cfg_enable;
-      configured_reg[cfg_meter] <= 1'b1;
+      enabled_reg[cfg_meter] <= cfg_enable;
     end
   end
 
@@ -532,21 +526,20 @@ module dfc_meter #(
     end
   end
 
-  assign out_color       = color_7_reg;
-  assign out_drop        = drop_7_reg;
+  assign out_color     = color_7_reg;
+  assign out_drop      = drop_7_reg;
 
   // Give a read the meter as the operations ahead of it left it
-  assign read_answer     = read_reg[TOKEN_STAGE];
-  assign read_configured = read_set_reg[TOKEN_STAGE];
-  assign read_enable     = read_enable_reg[TOKEN_STAGE];
-  assign read_cir        = cfg_reg[TOKEN_STAGE][CFG_CIR+:RATE_W];
-  assign read_pir        = cfg_reg[TOKEN_STAGE][CFG_PIR+:RATE_W];
-  assign read_cbs        = cfg_reg[TOKEN_STAGE][CFG_CBS+:BURST_W];
-  assign read_pbs        = cfg_reg[TOKEN_STAGE][CFG_PBS+:BURST_W];
-  assign read_aware      = cfg_reg[TOKEN_STAGE][CFG_AWARE];
-  assign read_drop_red   = cfg_reg[TOKEN_STAGE][CFG_DROP];
-  assign read_tc         = tc_old_6;
-  assign read_tp         = tp_old_6;
-  assign read_time       = last_reg[TOKEN_STAGE];
+  assign read_answer   = read_reg[TOKEN_STAGE];
+  assign read_enable   = read_enable_reg[TOKEN_STAGE];
+  assign read_cir      = cfg_reg[TOKEN_STAGE][CFG_CIR+:RATE_W];
+  assign read_pir      = cfg_reg[TOKEN_STAGE][CFG_PIR+:RATE_W];
+  assign read_cbs      = cfg_reg[TOKEN_STAGE][CFG_CBS+:BURST_W];
+  assign read_pbs      = cfg_reg[TOKEN_STAGE][CFG_PBS+:BURST_W];
+  assign read_aware    = cfg_reg[TOKEN_STAGE][CFG_AWARE];
+  assign read_drop_red = cfg_reg[TOKEN_STAGE][CFG_DROP];
+  assign read_tc       = tc_old_6;
+  assign read_tp       = tp_old_6;
+  assign read_time     = last_reg[TOKEN_STAGE];
 
 endmodule

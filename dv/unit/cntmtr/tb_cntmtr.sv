@@ -346,7 +346,8 @@ module tb_cntmtr;
     model_meter[m].last = at_ns;
   endfunction
 
-  // Whole meter as the headers and charges ahead of the read left it
+  // Whole meter as the headers and charges ahead of the read left it, or
+  // zeros for a meter that is not enabled
   function automatic logic [`DFC_UPD_RSP_W-1:0] model_meter_read(request_t r);
     meter_t s = model_meter[r.addr[9:0]];
     logic [`DFC_UPD_RSP_W-1:0] value = '0;
@@ -354,7 +355,10 @@ module tb_cntmtr;
       unconfigured_reads++;
       return value;
     end
-    if (!s.enabled) disabled_reads++;
+    if (!s.enabled) begin
+      disabled_reads++;
+      return value;
+    end
     value[`DFC_MTR_RSP_CIR+:32] = s.cir;
     value[`DFC_MTR_RSP_PIR+:32] = s.pir;
     value[`DFC_MTR_RSP_CBS+:32] = s.cbs;
@@ -1199,6 +1203,9 @@ module tb_cntmtr;
     // Read every touched counter with clear, then a sample again, and every
     // meter of the tests
     start_phase(PH_SWEEP, "final counter and meter sweep");
+    for (int m = 60; m < 64; m++) begin
+      push_config(m, rate_milli(5000), rate_milli(9000), 4000, 8000, 1, 1, 1'b0);
+    end
     for (int m = 0; m < 64; m++) push_meter_read(m);
     foreach (touched_list[i]) push_read(touched_list[i] / COUNTERS, touched_list[i] % COUNTERS, 1);
     for (int i = 0; i < 32 && i < touched_list.size(); i++) begin
