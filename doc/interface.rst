@@ -550,7 +550,7 @@ acceptance order. For a longer frame, let *T* be the cycle in which its
 ``tlast`` beat is taken and *r* the cycle in which its header's result appears
 on ``m_res``:
 
-* If *T* <= *r* - 11, the header is counted and metered with the true length,
+* If *T* <= *r* - 12, the header is counted and metered with the true length,
   exactly as a frame that ends inside the window.
 * Otherwise the meter colors the packet with the estimated length, and the
   result carries that color. The counter update (the packet and the true
@@ -563,7 +563,7 @@ on ``m_res``:
   meter's time unchanged.
 
 The held update and the charge are made together, as if by a header accepted
-in a cycle *a* with *A* <= *a* <= *A* + 5, where *A* = max(*T* + 3, *r*) + 8 -
+in a cycle *a* with *A* <= *a* <= *A* + 5, where *A* = max(*T* + 4, *r*) + 8 -
 L. A counter read whose update slot is accepted before *A* does not include
 the held update, and one accepted after *A* + 5 does. A header on the same
 meter accepted before *A* is colored without the charge, and one accepted
@@ -592,8 +592,16 @@ nothing and takes the new time, so a backward step of the PTP clock does not
 stop the refill. A red packet is dropped when the meter is configured to drop
 red.
 
-Counter reads and clears are commands that run in an update slot, so a read
-is ordered exactly between the headers accepted before and after that slot.
+Counter reads and clears, meter configurations and meter reads are commands
+that run in an update slot. Each is therefore ordered exactly between the
+headers accepted before and after that slot, and a charge at a frame's end is
+ordered with them by its cycle *a*. A meter configuration (MTR_CONFIG) leaves
+the headers before its slot with the old configuration and buckets, and gives
+the headers after it the new configuration with full buckets. It sets the
+meter's time to the value of ``time_ns`` in cycle *s* + L - 9, where *s* is
+the cycle of its update slot. A meter read (MTR_READ) returns the meter as the
+headers and charges before its slot left it. Its tokens are those after the
+last charge, not refilled up to the read, and its time is the meter's time.
 
 Registers
 ---------
@@ -674,9 +682,14 @@ place:
   bounds also say which reads may or may not include it.
 * A charge at a frame's end and a header on the same meter are applied in
   the order of their acceptance cycles, with the charge placed at *a* as
-  above. A meter written by MTR_WRITE before *a* takes the charge on its new
+  above. A meter written by MTR_CONFIG before *a* takes the charge on its new
   buckets, with the color the packet was given under the old configuration,
   and takes none if the write disabled it.
+* A meter configuration runs in one update slot. Headers accepted before that
+  slot are colored with the old configuration and buckets, and headers
+  accepted after it with the new configuration and full buckets.
+* A meter read runs in one update slot and sees exactly the headers accepted
+  before it and the charges placed before it, as a counter read does.
 * A read with clear that runs before a held update leaves the counter with
   the held update alone once it is made.
 * A W1C write that clears a status bit in the same cycle as the hardware sets
