@@ -298,7 +298,7 @@ dfc_rss out_rss_valid           out  a field of the context's tuple was hashed
 dfc_rss out_rss_hash[31:0]      out  Toeplitz hash, 0 unless the header's fate is RSS
 dfc_rss out_rss_queue[11:0]     out  indirection entry at hash [6:0], entry 0 when no field
                                      was hashed
-dfc_cntmtr time_ns[63:0]        in   time bus, for the meter time of MTR_WRITE
+dfc_cntmtr time_ns[63:0]        in   registered time bus, for the meter time of MTR_WRITE
 dfc_cntmtr dscp_color[127:0]    in   DSCP color table from ``dfc_regs``
 dfc_cntmtr out_color[1:0]       out  ``DFC_COLOR_*``, none without a configured meter
 dfc_cntmtr out_meter_drop       out  the packet is red and its meter drops red
@@ -313,8 +313,20 @@ word in cycle 4, so the header right behind the slot sees the write.
 The counter and meter unit skips headers with the frame error flag. Every
 valid counter slot in ``ls`` updates its bank, and the meter named in ``ls``
 colors the header with its timestamp and length. A counter read answers on
-``upd_rsp_data`` a few cycles after the handshake, with packets at [63:0] and
+``upd_rsp_data`` four cycles after the handshake, with packets at [63:0] and
 bytes at [127:64].
+
+MTR_WRITE writes the configuration RAM and the meter's enable flag at the
+handshake, and then passes the meter pipeline as an operation that sets the
+meter's time from ``time_ns`` at the time step and fills both buckets at the
+token step. A header ahead of the slot has read the old RAM word and flag, and
+the header right behind reads the new ones and takes the new time and tokens
+through the forwarding. MTR_READ passes the same pipeline as an operation that
+changes nothing. It reads the configuration RAM and the enable flag at the
+handshake, and takes the meter's time at the time step and the tokens at the
+token step with the forwarding of a header. It answers seven cycles after the
+handshake with the whole meter in the ``DFC_MTR_RSP_*`` layout, or with zeros
+when the enable flag is clear.
 
 ``dfc_cntmtr`` also takes the ingress end reports (``end_valid``,
 ``end_len0``, ``end_len1``). Inside it, ``dfc_len_fix`` gives each header its
@@ -323,7 +335,7 @@ any other header the unit takes the oldest end report of its port, in header
 order, so the match needs no tag. Reports pass one register and then wait in
 a queue per port. A header in post cycle 0 (cycle *h*) finds its report there
 when the report left the ingress in cycle *h* - 2 or earlier, which is the tap
-``tlast`` in cycle *h* - 3 and gives the rule *T* <= *r* - 11 of the interface
+``tlast`` in cycle *h* - 4 and gives the rule *T* <= *r* - 12 of the interface
 specification. The header is then counted and metered with the true length.
 
 Otherwise the header is held. The meter colors it with the estimate in
@@ -362,11 +374,27 @@ cycle in which a queue of that many reports gives one up, so the FIFO needs
 more entries than the bound, and a power of two keeps its pointers inside
 the storage. A frame that goes past
 the window has at least three beats, so the ``tlast`` cycles of one port are
-at least three apart. A report is in the queue from *T* + 3 until its header
+at least three apart. A report is in the queue from *T* + 4 until its header
 reaches the unit, at most *T* + L, because the header is completed before
 *T*, accepted within nine cycles and reaches the unit L - 8 cycles later. The
 checker asserts that the queue never exceeds this size. A reset empties the
 queues and the held registers.
+
+Every post unit registers the port reset once with ``dfc_reset_copy`` of
+depth ``DFC_RST_UNIT_DEPTH``: ``dfc_rss``, ``dfc_pipe``, ``dfc_cntmtr`` and,
+inside it, ``dfc_len_fix``, ``dfc_meter`` and each counter bank. The copy
+clears the stage markers, the held registers, the report queues and the
+update handshake. The written flags of each counter bank, the meter enable
+flags, and the RSS hash types and written flags take a second copy from the
+unit's own (``DFC_RST_GROUP_DEPTH`` from the port). These flags are read by
+headers at the unit input, so no header or update marker may reach the post
+section for ``DFC_RST_GROUP_DEPTH`` cycles after the port reset falls. The
+pipeline ahead gives L - 8 cycles (26 in transmit), and the checkers assert
+the copies, this rule and, at elaboration, that both depths stay within the
+lookup and update bus offsets. Because the copy follows the port reset one
+cycle late, the units still run in the first cycle of the port reset, and
+their outputs and ``upd_ready`` can change once more in the cycle after it.
+The port units ignore them then.
 
 dfc_result
 ~~~~~~~~~~

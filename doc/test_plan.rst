@@ -39,10 +39,15 @@ update      Behavioural table models behind the real register hops at the real
             (``update+TB_TRANSMIT``). The verdict includes every bound
             checker.
 cntmtr      Counters and meters against a model: every header on one counter
-            and one meter, A, B, A patterns, reads with and without clear, the
-            slow committed bucket and the clock step cases.
+            and one meter, A, B, A patterns, reads with and without clear,
+            meter reads of configured, disabled and unconfigured meters
+            against an RFC 2698 model, new configurations between two headers
+            of one meter, the slow committed bucket and the clock step cases,
+            and resets of one to five cycles with junk inputs while the reset
+            copy is high.
 rss         Toeplitz hashes against a model for every hash type, inner and
-            outer, and table and key writes between lookups.
+            outer, table and key writes between lookups, and junk inputs
+            while the reset copy is high.
 core        Both instances at the top level against a model of the taps,
             queues, slots and result timing: the identification and stash
             registers, port settings with strobes, queue overflow and the
@@ -396,9 +401,11 @@ The meter is proved with two meters by bounded model checking to a depth of
 reads it. Its refill multipliers and bucket arithmetic are replaced by free
 values, so the proof covers the forwarding of times and tokens for every
 result of that arithmetic. The harness keeps, for each meter, the time and
-tokens that its last operation left, and checks that every charge and every
-length fix starts from them. Packets, length fixes and configuration writes
-come in separate cycles, as the slots give them.
+tokens that its last operation left, and checks that every charge, every
+length fix and every read starts from them, and that a read answers with what
+it found. Packets, length fixes, configuration writes and reads come in
+separate cycles, as the slots give them, and none comes while the reset copies
+are high.
 
 =====================  ==========================================  =========================
 Proof                  Property                                    SVA twin
@@ -479,15 +486,21 @@ dfc_counter_bank       A read gives the packets and bytes of       ``read_gives_
                        (``cb_read_value``)
 dfc_counter_bank       A count adds one packet and its length to   ``count_step``
 (``count_step``)       any value (``cb_count_step``)
-dfc_meter              A charge or length fix starts from the      ``time_forwarded``
-                       time that the meter's last operation left
-                       (``mt_time_forwarded``)
-dfc_meter              A charge or length fix starts from the      ``tokens_forwarded``
-                       tokens that the meter's last operation
-                       left (``mt_tokens_forwarded``)
+dfc_meter              A charge, length fix or read starts from    ``time_forwarded``
+                       the time that the meter's last operation
+                       left (``mt_time_forwarded``)
+dfc_meter              A charge, length fix or read starts from    ``tokens_forwarded``
+                       the tokens that the meter's last operation
+                       left (``mt_tokens_forwarded``,
+                       ``mt_read_forwarded``)
+dfc_meter              A read answers with the time it found       none
+                       (``mt_read_time``)
 dfc_meter              A meter is charged only after its           ``charge_after_config``
                        configuration since reset
                        (``mt_charge_after_config``)
+dfc_meter              A read finds a meter enabled only after     ``read_after_config``
+                       its configuration since reset
+                       (``mt_read_after_config``)
 dfc_update_hop         At most one unit takes a request in a       ``one_ready`` (core
                        cycle (``hp_one_accept``)                   checker)
 dfc_update_hop         The units take the engine's requests in     ``accept_once``,
