@@ -58,9 +58,10 @@ Missed or partly measured targets
 * The block results of ``syn/README.rst`` were measured on the RTL of
   ``0a3a3bb`` with the steps of ``make synth-block`` run in parts, and ``make
   synth-block`` has not been run from a clean tree in one go.
-* On the netlist of ``dfc_cntmtr`` the bank response, bucket limit, frame end
-  queue, held update and length fix checks of its checker are tied off,
-  because they probe RTL registers and wires that the netlist does not keep.
+* On the netlist of ``dfc_cntmtr`` the reset copy, bank response, bucket
+  limit, frame end queue, held update and length fix checks of its checker are
+  tied off, because they probe RTL registers and wires that the netlist does
+  not keep.
 * Hold is not timed on the stitched netlists, and the power figures of
   ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
 * The receive stage (``stage_rx`` of ``make pnr``) has not been laid out
