@@ -16,6 +16,7 @@ module dfc_cntmtr_checker #(
     // sequencer state, the engine's bus request and the post hop
     parameter int UPDATE_OFFSET = 4,
     // The netlist keeps no names for the copies, so its bind turns this off
+    // and the checker rebuilds the unit copy from the port reset
     parameter bit PROBE_COPIES  = 1'b1
 ) (
     input logic clk,
@@ -78,7 +79,7 @@ module dfc_cntmtr_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  default disable iff (unit_rst);
 
   assign cnt_read = upd_ready && (upd_op == UOP_CNT_READ);
   assign mtr_read = upd_ready && (upd_op == UOP_MTR_READ);
@@ -106,12 +107,15 @@ module dfc_cntmtr_checker #(
 
   // Keep the port reset of the last cycles
   int unsigned                 cycles_run = 0;
-  logic        [GROUP_DEPTH:1] port_history;
+  logic        [GROUP_DEPTH:1] port_history = '1;
+  logic                        unit_rst;
 
   always_ff @(posedge clk) begin
     if (cycles_run <= GROUP_DEPTH) cycles_run <= cycles_run + 1;
     port_history <= (port_history << 1) | GROUP_DEPTH'(rst_port);
   end
+
+  assign unit_rst = PROBE_COPIES ? rst : port_history[RESET_DEPTH];
 
   // Reset copies of this unit and of the length fix
   if (PROBE_COPIES) begin : g_copies
@@ -140,7 +144,8 @@ module dfc_cntmtr_checker #(
   // flag, and a configuration would be lost.
   idle_under_group_copy :
   assert property (@(posedge clk) disable iff (1'b0)
-                   cycles_run > GROUP_DEPTH && !rst && (|port_history) |-> !in_valid && !in_upd)
+                   cycles_run > GROUP_DEPTH && !unit_rst && (|port_history) |->
+      !in_valid && !in_upd)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -213,7 +218,7 @@ module dfc_cntmtr_checker #(
   logic                 meter_response;
 
   always_ff @(posedge clk) begin
-    if (rst) mtr_read_history <= '0;
+    if (unit_rst) mtr_read_history <= '0;
     else mtr_read_history <= {mtr_read_history[MTR_RSP_LAT-1:1], mtr_read};
   end
 
@@ -254,7 +259,7 @@ module dfc_cntmtr_checker #(
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     bank_response_held :
-    assert property (!$past(rst) && !bank_rsp_valid[b] |-> $stable(bank_word[b]))
+    assert property (!$past(unit_rst) && !bank_rsp_valid[b] |-> $stable(bank_word[b]))
     else begin
       failures++;
       dfc_check_pkg::count_failure();

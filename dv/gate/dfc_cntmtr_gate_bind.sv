@@ -5,9 +5,9 @@
 // Bind the checker to the ports of the netlist's wrapper. The reset copy,
 // bank response, bucket limit, frame end queue, held update and length fix
 // checks probe registers and wires that the netlist does not keep, so their
-// probes are tied to values under which those checks never fire, and the
-// copy checks are turned off. The port reset stands in for the unit copy, so
-// the other checks also run in the cycle in which the copy alone is high.
+// probes are tied to values under which those checks never fire. The copy
+// checks are turned off, and the checker rebuilds the unit copy from the port
+// reset for every other check.
 bind dfc_cntmtr dfc_cntmtr_checker #(
     .BANKS        (BANKS),
     .END_DEPTH    ((L + 1) / 3),
