@@ -430,6 +430,10 @@ int CoreModel::stash_used() const {
   return n;
 }
 
+int CoreModel::stash_used(int stage) const {
+  return stage < stages_ ? st_[stage].exact.stash_used() : 0;
+}
+
 MoverOutcome CoreModel::probe_insert(int stage, const Bits& key) const {
   MoverTable copy = st_[stage].exact;
   return copy.insert(static_cast<int64_t>(st_[stage].keys.size()), bucket(0, key), bucket(1, key),
@@ -480,7 +484,8 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
     case DEF_OP_WC_DELETE:
     case DEF_OP_WC_SEGSWAP:
     case DEF_OP_COMMIT:
-    case DEF_OP_CNT_READ: expected = 1; break;
+    case DEF_OP_CNT_READ:
+    case DEF_OP_MTR_READ: expected = 1; break;
     case DEF_OP_PROFILE: expected = 4; break;
     case DEF_OP_EX_INSERT:
     case DEF_OP_EX_DELETE:
@@ -697,6 +702,10 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
     // Counters, meters and RSS are not shadowed, and the post-section model applies them
     case DEF_OP_CNT_READ: return c;
 
+    case DEF_OP_MTR_READ:
+      if (h.get(74, 6)) c.status = DEF_ST_BAD_ARG;
+      return c;
+
     case DEF_OP_MTR_CONFIG:
       if (h.get(82, 1) && (beats[1].get(64, 32) == 0 || beats[1].get(96, 32) == 0))
         c.status = DEF_ST_BAD_ARG;
@@ -735,8 +744,15 @@ void CoreModel::view_copy() {
   }
 }
 
+namespace {
+
+// A captured beat other than the last must keep every byte, else the frame is in error
+bool partly_kept(const TapBeat& b) { return !b.last && b.partial; }
+
+}  // namespace
+
 void IngressModel::step(uint64_t cycle, bool por, bool rst, const TapBeat beat[2],
-                        uint64_t time_ns) {
+                        uint64_t time_reg) {
   accepted.clear();
   refused.clear();
 
@@ -804,8 +820,8 @@ void IngressModel::step(uint64_t cycle, bool por, bool rst, const TapBeat beat[2
       cap.hdr.frame_id = b.frame_id;
       cap.hdr.port = p;
       cap.hdr.seq = seq_[p];
-      cap.hdr.ts = time_ns;
-      cap.hdr.frame_error = b.user;
+      cap.hdr.ts = time_reg;
+      cap.hdr.frame_error = b.user || partly_kept(b);
       cap.hdr.window = b.kept;
       cap.hdr.start_cycle = cycle;
       seq_[p] = (seq_[p] + 1) & 0xFFFF;
@@ -817,7 +833,7 @@ void IngressModel::step(uint64_t cycle, bool por, bool rst, const TapBeat beat[2
         pending_hdr_[p] = cap.hdr;
       }
     } else if (b.valid && cap.active) {
-      cap.hdr.frame_error = cap.hdr.frame_error || b.user;
+      cap.hdr.frame_error = cap.hdr.frame_error || b.user || partly_kept(b);
       cap.hdr.window += b.kept;
       cap.hdr.ended = b.last;
       cap.active = false;

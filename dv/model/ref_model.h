@@ -179,6 +179,7 @@ class CoreModel {
                      int actual_beats = -1);
   int active_epoch() const { return active_; }
   int stash_used() const;
+  int stash_used(int stage) const;
   int segments() const { return wc_rules_ / 64 + 2; }
   int bucket(int table, const Bits& key) const;
 
@@ -230,7 +231,8 @@ struct TapBeat {
   bool valid = false;
   bool last = false;
   bool user = false;
-  int kept = 0;
+  bool partial = false;  // tkeep not all ones
+  int kept = 0;          // tkeep bits set
   int frame_id = -1;
 };
 
@@ -249,8 +251,9 @@ struct Accepted {
 class IngressModel {
  public:
   explicit IngressModel(int latency) : latency_(latency) {}
-  // Call once per cycle with the inputs of that cycle
-  void step(uint64_t cycle, bool por, bool rst, const TapBeat beat[2], uint64_t time_ns);
+  // Call once per cycle with the inputs of that cycle and the time register, which holds the
+  // time bus of the cycle before
+  void step(uint64_t cycle, bool por, bool rst, const TapBeat beat[2], uint64_t time_reg);
 
   std::vector<Accepted> accepted;  // issued this cycle
   std::vector<int> refused;        // frame ids refused this cycle

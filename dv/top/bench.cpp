@@ -28,7 +28,7 @@ Bits get_bits(const uint32_t* words, int n, int width) {
 // Bytes kept in one beat of a frame, before the clip at its end
 int beat_size(const Frame& f, int beat) {
   const size_t index = static_cast<size_t>(beat);
-  return beat < 2 || index >= f.beat_bytes.size() ? 64 : f.beat_bytes[index];
+  return index >= f.beat_bytes.size() ? 64 : f.beat_bytes[index];
 }
 
 uint64_t beat_count(const Frame& f) {
@@ -36,6 +36,12 @@ uint64_t beat_count(const Frame& f) {
   uint64_t beats = 0;
   for (int sent = 0; sent < len; sent += beat_size(f, static_cast<int>(beats))) ++beats;
   return beats;
+}
+
+// Header acceptance to result, from the unit latencies of the shared definitions
+int pipeline_latency(int stages) {
+  return DEF_ING_LAT + DEF_PARSE_LAT + DEF_CMP_LAT + DEF_STAGE_LAT * stages + DEF_POST_LAT +
+         DEF_RESULT_LAT;
 }
 
 }  // namespace
@@ -88,10 +94,15 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
   const int kept = std::min(beat_size(cur_, beat_), len - lo);
   for (int i = 0; i < kept; ++i)
     (*pins.tdata)[i / 4] |= static_cast<uint32_t>(cur_.packet.bytes[lo + i]) << (8 * (i % 4));
-  *pins.tkeep = kept == 64 ? ~uint64_t(0) : (uint64_t(1) << kept) - 1;
+
+  // A hole leaves its bytes on tdata, which the block must read as 0
+  uint64_t keep = kept == 64 ? ~uint64_t(0) : (uint64_t(1) << kept) - 1;
+  if (beat_ < 2) keep &= ~cur_.keep_clear[beat_];
+  *pins.tkeep = keep;
   *pins.tvalid = 1;
   beat.valid = true;
-  beat.kept = kept;
+  beat.kept = __builtin_popcountll(keep);
+  beat.partial = keep != ~uint64_t(0);
   beat.frame_id = cur_.id;
   beat.user = cur_.error_beat == beat_;
   beat.last = lo + kept >= len;
@@ -200,19 +211,42 @@ void AxilMaster::drive(InstancePins& pins, std::mt19937_64& rng) {
   }
 }
 
-void AxilMaster::sample(InstancePins& pins, uint64_t cycle) {
-  if (*pins.awvalid && *pins.awready) aw_done = true;
-  if (*pins.wvalid && *pins.wready) w_done = true;
-  if (busy_write && *pins.bvalid && *pins.bready) {
+void AxilMaster::sample(Bench& bench, const char* name, InstancePins& pins) {
+  const uint64_t cycle = bench.cycle;
+
+  // Responses, each after both of its requests were taken in an earlier cycle
+  if (*pins.bvalid && *pins.bready) {
+    if (!busy_write || !aw_done || !w_done)
+      bench.error(std::string(name) + ": AXI4-Lite write response with no write taken");
+    else if (*pins.bresp != 0)
+      bench.error(std::string(name) + ": AXI4-Lite write response not OKAY");
     busy_write = false;
     write_done = true;
     b_cycle = cycle;
   }
-  if (*pins.arvalid && *pins.arready) ar_done = true;
-  if (busy_read && *pins.rvalid && *pins.rready) {
+  if (*pins.rvalid && *pins.rready) {
+    if (!busy_read || !ar_done)
+      bench.error(std::string(name) + ": AXI4-Lite read response with no read taken");
+    else if (*pins.rresp != 0)
+      bench.error(std::string(name) + ": AXI4-Lite read response not OKAY");
     busy_read = false;
     read_done = true;
     rdata = *pins.rdata;
+    r_cycle = cycle;
+  }
+
+  // Requests
+  if (*pins.awvalid && *pins.awready) {
+    aw_done = true;
+    aw_cycle = cycle;
+  }
+  if (*pins.wvalid && *pins.wready) {
+    w_done = true;
+    w_cycle = cycle;
+  }
+  if (*pins.arvalid && *pins.arready) {
+    ar_done = true;
+    ar_cycle = cycle;
   }
 }
 
@@ -262,8 +296,8 @@ Instance::Instance(Bench& b, int w)
       stages(w == kReceive ? 4 : 1),
       wc_rules(w == kReceive ? 1024 : 512),
       ex_buckets(w == kReceive ? 1024 : 512),
-      latency(24 + 9 * (w == kReceive ? 4 : 1)),
-      ingress(24 + 9 * (w == kReceive ? 4 : 1)),
+      latency(pipeline_latency(w == kReceive ? 4 : 1)),
+      ingress(pipeline_latency(w == kReceive ? 4 : 1)),
       core(w == kReceive, w == kReceive ? 4 : 1, w == kReceive ? 1024 : 512,
            w == kReceive ? 1024 : 512) {
   Vdfc_top* t = b.top.get();
@@ -399,8 +433,13 @@ std::vector<Result> Instance::options(const Expected& e, std::vector<PostRequest
   return out;
 }
 
-void Instance::step_models(uint64_t cycle, bool por, uint64_t time_ns, const TapBeat beats[2]) {
-  ingress.step(cycle, por, in_reset, beats, time_ns);
+void Instance::step_models(uint64_t cycle, bool por, uint64_t time_reg, const TapBeat beats[2]) {
+  ingress.step(cycle, por, in_reset, beats, time_reg);
+
+  // Commits whose time the registered bus has reached, the newest ones being the incomplete ones
+  for (auto it = commits.rbegin(); it != commits.rend() && !it->complete; ++it)
+    if (it->reached_cycle == kNever && time_reg >= it->time) it->reached_cycle = cycle;
+
   for (int p = 0; p < 2; ++p)
     if (beats[p].valid && beats[p].last) post.frame_ended(beats[p].frame_id, cycle);
   for (const Accepted& a : ingress.accepted) expect_header(a);
@@ -411,6 +450,18 @@ void Instance::step_models(uint64_t cycle, bool por, uint64_t time_ns, const Tap
   bench.fcov.cycle(*this, static_cast<int>(ingress.refused.size()));
   irq_model |= ingress.irq_set;
   ingress.irq_set = 0;
+}
+
+// No ready or valid of an instance may be high while its reset is
+void Instance::check_quiet_in_reset() {
+  static const char* const names[8] = {"cmd_tready", "cpl_tvalid", "res_tvalid", "awready",
+                                       "wready",     "bvalid",     "arready",    "rvalid"};
+  const CData* const levels[8] = {pins.cmd_tready, pins.cpl_tvalid, pins.res_tvalid, pins.awready,
+                                  pins.wready,     pins.bvalid,     pins.arready,    pins.rvalid};
+  std::string high;
+  for (int i = 0; i < 8; ++i)
+    if (*levels[i]) high += std::string(" ") + names[i];
+  if (!high.empty()) bench.error(std::string(name) + ": high during the reset:" + high);
 }
 
 void Instance::check_result(uint64_t cycle) {
@@ -510,7 +561,7 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
   Bits want = cmd.expected.bits();
 
   // A counter read's data is checked once the headers before it have been checked
-  if (post.on_completion(cmd, got, cycle, ingress.slot_position(), bench.time_ns()))
+  if (post.on_completion(cmd, got, cycle, ingress.slot_position(), bench.stamp_ns()))
     want.set_bits(DEF_CPL_DATA, got, DEF_CPL_DATA, 128);
   if (got != want) {
     Completion g;
@@ -531,6 +582,20 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
         c.complete = true;
         c.complete_cycle = cycle;
         if (c.armed_by > cycle) c.armed_by = cycle;
+
+        // The switch waits for T on the registered bus, and the copy for L cycles after it
+        char msg[200];
+        if (c.reached_cycle == kNever) {
+          std::snprintf(msg, sizeof msg, "%s: commit for %llu ns completed before the time bus reached it",
+                        name, static_cast<unsigned long long>(c.time));
+          bench.error(msg);
+        } else if (cycle < c.reached_cycle + static_cast<uint64_t>(latency)) {
+          std::snprintf(msg, sizeof msg,
+                        "%s: commit completed in cycle %llu, less than L after its time was reached in cycle %llu",
+                        name, static_cast<unsigned long long>(cycle),
+                        static_cast<unsigned long long>(c.reached_cycle));
+          bench.error(msg);
+        }
         break;
       }
   }
@@ -573,21 +638,25 @@ void Bench::step() {
       in.axil.drive(in.pins, rng);
     }
   }
+  const uint64_t now_ns = time_ns();
+  const uint64_t registered_ns = stamp_ns();
+  time_history_[cycle % kTimeHistory] = now_ns;
   top->por = por;
-  top->time_ns = time_ns();
+  top->time_ns = now_ns;
   top->clk = 0;
   top->eval();
 
   for (int w = 0; w < 2; ++w) {
     Instance& in = *inst[w];
-    in.step_models(cycle, por, time_ns(), beats[w]);
+    in.step_models(cycle, por, registered_ns, beats[w]);
     if (in.in_reset) {
+      in.check_quiet_in_reset();
       ++in.reset_cycles;
       while (!in.expected.empty() && in.expected.back().cycle >= cycle) in.expected.pop_back();
       continue;
     }
     in.ring.sample(*this, w, in.pins);
-    in.axil.sample(in.pins, cycle);
+    in.axil.sample(*this, in.name, in.pins);
     in.check_result(cycle);
   }
 
@@ -604,6 +673,16 @@ void Bench::step() {
     std::printf("TEST FAILED\n");
     std::exit(1);
   }
+}
+
+uint64_t Bench::time_in(uint64_t past_cycle) const {
+  if (past_cycle >= cycle) return time_ns();
+  if (cycle - past_cycle > kTimeHistory) {
+    std::printf("ERROR the time of cycle %llu is no longer kept\nTEST FAILED\n",
+                static_cast<unsigned long long>(past_cycle));
+    std::exit(1);
+  }
+  return time_history_[past_cycle % kTimeHistory];
 }
 
 void Bench::run(uint64_t cycles) {
@@ -735,6 +814,9 @@ void Bench::check_stats(int which) {
   check_reg(which, DFC_REG_EX_REFUSED, in.core.ex_refused, "EX_REFUSED");
   check_reg(which, DFC_REG_STASH_USED, static_cast<uint32_t>(in.core.stash_used()), "STASH_USED");
   check_reg(which, DFC_REG_STASH_HIGH, static_cast<uint32_t>(in.core.stash_high), "STASH_HIGH");
+  uint32_t per_stage = 0;
+  for (int s = 0; s < 4; ++s) per_stage |= static_cast<uint32_t>(in.core.stash_used(s)) << (8 * s);
+  check_reg(which, DFC_REG_STASH_STAGE, per_stage, "STASH_STAGE");
   check_reg(which, DFC_REG_IRQ_STATUS, in.irq_model, "IRQ_STATUS");
 }
 

@@ -3,6 +3,7 @@
 #ifndef DFC_BENCH_H
 #define DFC_BENCH_H
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -69,7 +70,8 @@ struct Frame {
   Packet packet;
   int beat_gap = 0;       // idle cycles between beats 0 and 1
   int error_beat = -1;    // beat with tuser set
-  std::vector<int> beat_bytes;  // bytes kept in each beat after the window, all when empty
+  std::vector<int> beat_bytes;  // bytes kept in each beat, all 64 past its end
+  uint64_t keep_clear[2] = {0, 0};  // tkeep holes in the first two beats, which must not be last
 };
 
 class Bench;
@@ -80,6 +82,7 @@ class MacModel {
   void push(const Frame& f) { frames_.push_back(f); }
   size_t backlog() const { return frames_.size() + (active_ ? 1 : 0); }
   bool idle() const { return !active_ && frames_.empty(); }
+  bool active() const { return active_; }
   void clear() { frames_.clear(); }
 
   bool paced = true;        // start frames at line rate, else back to back
@@ -115,6 +118,8 @@ class RingModel {
   uint64_t burst_rules_done = 0;
   bool cut = false;
   bool idle() const { return queue.empty() && waiting.empty() && beat_ == 0; }
+  int beats_taken() const { return beat_; }  // of the command at the front of the queue
+  bool presenting() const { return presenting_; }
 
   void drive(InstancePins& pins, std::mt19937_64& rng);
   void sample(Bench& bench, int instance, InstancePins& pins);
@@ -129,7 +134,7 @@ class RingModel {
 class AxilMaster {
  public:
   void drive(InstancePins& pins, std::mt19937_64& rng);
-  void sample(InstancePins& pins, uint64_t cycle);
+  void sample(Bench& bench, const char* name, InstancePins& pins);
   void reset();
 
   bool busy_write = false;
@@ -147,6 +152,10 @@ class AxilMaster {
   bool ar_done = false;
   bool read_done = false;
   uint32_t rdata = 0;
+  uint64_t aw_cycle = 0;
+  uint64_t w_cycle = 0;
+  uint64_t ar_cycle = 0;
+  uint64_t r_cycle = 0;
   int ready_percent = 100;
 };
 
@@ -157,6 +166,7 @@ struct CommitRecord {
   uint64_t complete_cycle;
   bool complete;
   std::shared_ptr<const RuleSet> rules;
+  uint64_t reached_cycle = ~uint64_t(0);  // first cycle whose registered time is T or later
 };
 
 struct ConfigRecord {
@@ -223,7 +233,8 @@ class Instance {
   void send(const Frame& f, int port);
   void reset_models();
   void flush_driver();  // move the driver's commands to the ring
-  void step_models(uint64_t cycle, bool por, uint64_t time_ns, const TapBeat beats[2]);
+  void step_models(uint64_t cycle, bool por, uint64_t time_reg, const TapBeat beats[2]);
+  void check_quiet_in_reset();
   void check_result(uint64_t cycle);
   void on_completion(const Command& cmd, const Bits& got, uint64_t cycle);
   void expect_header(const Accepted& a);
@@ -256,6 +267,11 @@ class Bench {
                                  time_adjust);
   }
 
+  // The block registers the time bus, so a frame whose first beat is in this cycle is stamped
+  // with the time driven in the cycle before
+  uint64_t time_in(uint64_t past_cycle) const;
+  uint64_t stamp_ns() const { return cycle ? time_in(cycle - 1) : time_ns(); }
+
   void error(const std::string& msg);
   void step();
   void run(uint64_t cycles);
@@ -274,6 +290,21 @@ class Bench {
 
   Frame make_frame(const PacketSpec& spec);
   int next_frame_id = 1;
+
+ private:
+  static const uint64_t kTimeHistory = 4096;
+  std::array<uint64_t, kTimeHistory> time_history_{};
 };
+
+// Directed test steps shared by the test files
+PacketSpec tcp_v4(uint32_t src, uint32_t dst, uint16_t sport, uint16_t dport);
+void load_policy(Bench& bench, Instance& in);
+void wait_commands(Bench& bench, Instance& in, uint64_t limit = 200000);
+void offer(Bench& bench, Instance& in, int port, int count, const TrafficMix& mix);
+void configure_ports(Bench& bench, int which);
+void setup(Bench& bench);
+void throttle_ring(Bench& bench);
+void print_traffic(Bench& bench);
+void saturate_updates(Bench& bench, Instance& in, int group, int bursts, int flows = 0);
 
 #endif

@@ -14,6 +14,7 @@ bool run_test(Bench& bench, const std::string& name);
 bool run_post_test(Bench& bench, const std::string& name);
 bool run_random_test(Bench& bench, const std::string& name);
 bool run_fcov_test(Bench& bench, const std::string& name);
+bool run_reset_test(Bench& bench, const std::string& name);
 bool run_ports_test(Bench& bench, const std::string& name);
 
 int main(int argc, char** argv) {
@@ -26,8 +27,9 @@ int main(int argc, char** argv) {
   std::printf("test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
 
   Bench bench(argc, argv, seed);
-  if (!run_test(bench, test) && !run_post_test(bench, test) && !run_random_test(bench, test) &&
-      !run_fcov_test(bench, test) && !run_ports_test(bench, test)) {
+  if (!run_test(bench, test) && !run_reset_test(bench, test) && !run_post_test(bench, test) &&
+      !run_random_test(bench, test) && !run_fcov_test(bench, test) &&
+      !run_ports_test(bench, test)) {
     std::printf("unknown test %s\nTEST FAILED\n", test.c_str());
     return 1;
   }

@@ -41,6 +41,8 @@ std::vector<uint8_t> tuple_bytes(uint32_t src, uint32_t dst, uint8_t proto, uint
           static_cast<uint8_t>(dport >> 8), static_cast<uint8_t>(dport), l4type};
 }
 
+}  // namespace
+
 PacketSpec tcp_v4(uint32_t src, uint32_t dst, uint16_t sport, uint16_t dport) {
   PacketSpec s;
   s.ip.version = 4;
@@ -146,7 +148,7 @@ void load_policy(Bench& bench, Instance& in) {
   in.flush_driver();
 }
 
-void wait_commands(Bench& bench, Instance& in, uint64_t limit = 200000) {
+void wait_commands(Bench& bench, Instance& in, uint64_t limit) {
   bench.wait_until([&] { return in.ring.idle(); }, limit, "commands to complete");
 }
 
@@ -187,6 +189,8 @@ void print_traffic(Bench& bench) {
                 static_cast<unsigned long long>(in.max_start_to_result));
   }
 }
+
+namespace {
 
 // Tests
 
@@ -275,8 +279,10 @@ void test_smoke(Bench& bench) {
   bench.drain();
 }
 
+}  // namespace
+
 // Keep the update slots busy with bursts that no traffic group uses
-void saturate_updates(Bench& bench, Instance& in, int group, int bursts, int flows = 0) {
+void saturate_updates(Bench& bench, Instance& in, int group, int bursts, int flows) {
   Driver& d = *in.driver;
   for (int s = 0; s < in.stages; ++s) d.define_group(s, group, {F_SPORT, F_DPORT}, five_tuple(), true);
   int made = 0;
@@ -298,6 +304,8 @@ void saturate_updates(Bench& bench, Instance& in, int group, int bursts, int flo
                queue_action(f & 0xFF));
   in.flush_driver();
 }
+
+namespace {
 
 void test_line_rate(Bench& bench) {
   setup(bench);
@@ -423,6 +431,8 @@ void test_burst_rate(Bench& bench) {
   bench.check_stats(in.which);
 }
 
+uint64_t time_at(const Bench& bench, uint64_t cycle);
+
 void test_commit_edge(Bench& bench) {
   setup(bench);
   throttle_ring(bench);
@@ -441,9 +451,10 @@ void test_commit_edge(Bench& bench) {
   // Frames on both ports in the same cycles overdrive the slots, so only latency L is checked
   for (int w = 0; w < 2; ++w) bench.inst[w]->check_start_latency = false;
 
-  // Choose the cycle whose time is T, well after the commit arms
+  // Choose the cycle whose time is T, well after the commit arms. Frames starting in the cycle
+  // after it are stamped T.
   const uint64_t edge = bench.cycle + 1200;
-  const uint64_t t = bench.time_base + edge * 3125 / 1000;
+  const uint64_t t = time_at(bench, edge);
   for (int w = 0; w < 2; ++w) {
     bench.inst[w]->driver->commit(t);
     bench.inst[w]->flush_driver();
@@ -457,19 +468,22 @@ void test_commit_edge(Bench& bench) {
   PacketSpec udp = tcp_v4(0x0B000001, 0x0B000002, 5000, 5001);
   udp.l4.type = DEF_L4_ICMP;
   const int offsets[] = {-9, -4, -3, -2, -1, 0, 1, 2, 5};
+  int stamped_t = 0;
   for (int off : offsets) {
     const uint64_t at = edge + off;
     while (bench.cycle < at) bench.step();
+    const uint64_t ts = bench.stamp_ns();
+    if (ts == t) ++stamped_t;
     for (int w = 0; w < 2; ++w)
       for (int p = 0; p < 2; ++p) {
         Instance& in = *bench.inst[w];
-        const uint64_t ts = bench.time_ns();
         in.send(bench.make_frame((off + p) % 2 ? miss : udp), p);
         if (w == 0)
-          std::printf("  port %d frame at %llu ns (%s T)\n", p, static_cast<unsigned long long>(ts),
-                      ts >= t ? "at or after" : "before");
+          std::printf("  port %d frame stamped %llu ns (%s T)\n", p,
+                      static_cast<unsigned long long>(ts), ts >= t ? "at or after" : "before");
       }
   }
+  if (stamped_t != 1) bench.error("no frame start was stamped exactly T");
   bench.drain();
   for (int w = 0; w < 2; ++w) {
     if (bench.inst[w]->uncertain_epochs)
@@ -1630,12 +1644,17 @@ void test_commit_both_ports_below(Bench& bench) {
     for (int p = 0; p < 2; ++p) bench.inst[w]->mac[p].paced = false;
   }
 
-  // Epoch wanted for each directed frame, and the frames whose order of acceptance matters
+  // Epoch wanted for each directed frame, the stamps the test placed, and the frames whose order
+  // of acceptance matters
   std::map<int, int> want_epoch;
+  std::map<int, uint64_t> want_stamp;
   std::map<int, uint64_t> issued;
   for (int w = 0; w < 2; ++w)
     bench.inst[w]->on_result = [&, w](const Expected& e, const Result& got) {
       issued[e.frame_id] = e.header.issue_cycle;
+      auto stamp = want_stamp.find(e.frame_id);
+      if (stamp != want_stamp.end() && e.header.ts != stamp->second)
+        bench.error("a directed frame did not start where the test placed it");
       auto it = want_epoch.find(e.frame_id);
       if (it != want_epoch.end() && got.epoch != it->second) {
         char msg[200];
@@ -1686,8 +1705,9 @@ void test_commit_both_ports_below(Bench& bench) {
         bench.inst[w]->send(f, p);
       }
 
-    // One-beat frames back to back: the backlog from edge - 4, then T - 1 in cycle edge
-    const uint64_t first = backlog ? edge - 4 : edge;
+    // One-beat frames back to back: the backlog from edge - 3, then the frame stamped T - 1 in
+    // cycle edge + 1
+    const uint64_t first = backlog ? edge - 3 : edge + 1;
     while (bench.cycle < first) bench.step();
     for (int w = 0; w < 2; ++w) {
       Instance& in = *bench.inst[w];
@@ -1699,18 +1719,20 @@ void test_commit_both_ports_below(Bench& bench) {
         }
       const Frame f = frame(3);
       want_epoch[f.id] = before;
+      want_stamp[f.id] = t - 1;
       pair.low_id[w] = f.id;
       in.send(f, low_port);
     }
-    while (bench.cycle < edge) bench.step();
-    if (bench.time_ns() + 1 != t) bench.error("the T - 1 frame is not where the test placed it");
-    bench.step();
+    while (bench.cycle < edge + 1) bench.step();
+    if (bench.stamp_ns() + 1 != t) bench.error("the T - 1 frame is not where the test placed it");
 
-    // The next cycle reads exactly T
+    // Drive exactly T in this cycle, so that the frames starting in the next are stamped T
     bench.time_adjust += static_cast<int64_t>(t) - static_cast<int64_t>(bench.time_ns());
+    bench.step();
     for (int w = 0; w < 2; ++w) {
       const Frame f = frame(4);
       want_epoch[f.id] = after;
+      want_stamp[f.id] = t;
       pair.high_id[w] = f.id;
       bench.inst[w]->send(f, high_port);
     }

@@ -12,7 +12,8 @@ TOP_MACRO_MODELS := $(wildcard dv/models/fake*.v)
 TOP_CHECKERS := dv/checkers/pkg/dfc_check_pkg.sv $(sort $(wildcard dv/checkers/*.sv))
 TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp driver.cpp crc.cpp \
 	range_cover.cpp mover.cpp)
-TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_post.cpp tests_length.cpp \
+TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_reset.cpp \
+	tests_post.cpp tests_length.cpp \
 	tests_mover.cpp tests_random.cpp tests_fcov.cpp tests_stress.cpp tests_ports.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
 TOP_CXX_OPT ?= -O2
