@@ -89,6 +89,18 @@ overflow          Queue overflow by overdriving a port.
 reset_rx,         Each instance's reset alone in mid-traffic and mid-command
 reset_tx          while the other runs on, with a frame and a command in the
                   first cycle after reset.
+reset_pulse_rx,   A one-cycle reset of one instance in mid-traffic, with a frame
+reset_pulse_tx    across it on each port, a command cut between its beats,
+                  commands and completions waiting, and an AXI4-Lite read and
+                  write without their responses. In the first cycle after it a
+                  frame starts on each port, and a command beat, a read and a
+                  write are taken. Results, completions, responses, registers,
+                  statistics and a counter show only what came after the
+                  reset, the meter is unconfigured, no ready or valid of the
+                  instance is high during the reset, and the other instance
+                  runs on with its own register requests across it.
+reset_long_rx,    As ``reset_pulse``, with a reset of 70 to 129 cycles while the
+reset_long_tx     taps keep sending frames up to its last cycle.
 exact_stash       Exact flows that share both buckets, so the stash fills.
 exact_displace    Inserts whose two buckets are full but which the mover places
                   by displacement, with lookups of the moved flow and the key.
