@@ -1,5 +1,7 @@
 // RAM wrapper checker
 
+`include "dfc_defs.vh"
+
 module dfc_ram_checker #(
     parameter int DEPTH = 16,
     parameter int WIDTH = 64,
@@ -15,13 +17,21 @@ module dfc_ram_checker #(
 
   localparam int FLOP_MAX_BITS = 4096;
   localparam bit MACRO_MAPPED = (DEPTH * WIDTH > FLOP_MAX_BITS);
+  localparam int START_EDGES = `DFC_RST_GROUP_DEPTH + 1;
 
   int   failures = 0;
 
-  // Users' enables are arbitrary before the first clock edge has reset them,
-  // so the checks start at the second edge.
-  logic started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  // Users' enables are arbitrary until their reset copy has cleared them. The
+  // deepest copy does so at edge DFC_RST_GROUP_DEPTH + 1 of a power-up reset,
+  // so the checks start at the edge after it.
+  int   edges = 0;
+  logic started;
+
+  always @(posedge clk) begin
+    if (edges < START_EDGES) edges <= edges + 1;
+  end
+
+  assign started = edges >= START_EDGES;
 
   // Addresses
   read_addr_known :
