@@ -5,7 +5,10 @@
 module dfc_parser_checker #(
     parameter int RESET_DEPTH   = `DFC_RST_UNIT_DEPTH,
     // Registers from the ingress: its issue register
-    parameter int LOOKUP_OFFSET = `DFC_ING_LAT
+    parameter int LOOKUP_OFFSET = `DFC_ING_LAT,
+    // The netlist keeps no name for the copy, so its bind turns this off and
+    // the checker rebuilds the unit copy from the port reset
+    parameter bit PROBE_COPY    = 1'b1
 ) (
     input logic                   clk,
     input logic                   rst_port,
@@ -60,13 +63,27 @@ module dfc_parser_checker #(
   assign tunnel_pad = out_hv[HV_TUN_TYPE+8+:24];
   assign tail_pad = out_hv[HV_SPARE+:HV_SPARE_W];
 
+  // Keep the port reset of the last cycles, and rebuild the copy from it
+  int                   cycles_run = 0;
+  logic                 copy_known;
+  logic [RESET_DEPTH:1] port_history = '1;
+  logic                 unit_rst;
+
+  always_ff @(posedge clk) begin
+    if (cycles_run <= RESET_DEPTH) cycles_run <= cycles_run + 1;
+    port_history <= (port_history << 1) | RESET_DEPTH'(rst_port);
+  end
+
+  assign copy_known = cycles_run > RESET_DEPTH;
+  assign unit_rst   = PROBE_COPY ? rst : port_history[RESET_DEPTH];
+
   // Track the slots that must come out
   logic [LAT-1:0] valid_line;
   logic [LAT-1:0] upd_line;
   logic [`DFC_META_LEN-1:0] meta_line[LAT];
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (unit_rst) begin
       valid_line <= '0;
       upd_line   <= '0;
     end else begin
@@ -87,39 +104,33 @@ module dfc_parser_checker #(
     $error("%m: reset copy depth %0d above the lookup offset %0d", RESET_DEPTH, LOOKUP_OFFSET);
   end
 
-  // Count the first cycles, before the copy has seen the port reset
-  int cycles_run = 0;
-
-  always_ff @(posedge clk) begin
-    if (cycles_run <= RESET_DEPTH) cycles_run <= cycles_run + 1;
-  end
-
   // Hold the checks until the unit copy has cleared the unit once, because
   // the copy starts from an unknown value
   logic cleared = 1'b0;
   logic checks_off;
 
   always_ff @(posedge clk) begin
-    if (rst) cleared <= 1'b1;
+    if (unit_rst) cleared <= 1'b1;
   end
 
-  assign checks_off = rst || !cleared;
+  assign checks_off = unit_rst || !cleared;
 
   // Reset copy
-  reset_copy_delay :
-  assert property (@(posedge clk) cycles_run > RESET_DEPTH |-> rst == $past(rst_port, RESET_DEPTH))
-  else begin
-    failures++;
-    dfc_check_pkg::count_failure();
-    $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+  if (PROBE_COPY) begin : g_copy
+    reset_copy_delay :
+    assert property (@(posedge clk) copy_known |-> rst == $past(rst_port, RESET_DEPTH))
+    else begin
+      failures++;
+      dfc_check_pkg::count_failure();
+      $error("%m: reset copy %0b is not the port reset of %0d cycles before", rst, RESET_DEPTH);
+    end
   end
 
   // The unit copy still clears the steps in the first cycle after the port
   // reset, so a header or marker there would be lost. The ingress issue
   // register is cleared by the port reset and keeps that cycle empty.
   input_idle_after_reset :
-  assert property (@(posedge clk) cycles_run > RESET_DEPTH && rst && !rst_port |->
-      !in_valid && !in_upd)
+  assert property (@(posedge clk) copy_known && unit_rst && !rst_port |-> !in_valid && !in_upd)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
