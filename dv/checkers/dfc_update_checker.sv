@@ -53,6 +53,14 @@ module dfc_update_checker #(
     );
   end
 
+  // Check the engine only once its reset copy has been high, because the copy
+  // starts from any state
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (engine_rst) reset_seen <= 1'b1;
+  end
+
   // Reset copy follows the port reset
   int unsigned cycles_seen = 0;
 
@@ -137,7 +145,7 @@ module dfc_update_checker #(
 
   // Update request held until taken
   a_upd_hold :
-  assert property (@(posedge clk) disable iff (engine_rst)
+  assert property (@(posedge clk) disable iff (engine_rst || !reset_seen)
       upd_valid && !upd_ready |=> upd_valid && $stable(
       upd_target
   ) && $stable(
@@ -181,7 +189,7 @@ module dfc_update_checker #(
   end
 
   a_read_no_vis :
-  assert property (@(posedge clk) disable iff (engine_rst)
+  assert property (@(posedge clk) disable iff (engine_rst || !reset_seen)
       upd_valid && read_op |-> upd_vis_we == 2'b00 && upd_vis_val == 2'b00)
   else begin
     failures++;
@@ -190,7 +198,7 @@ module dfc_update_checker #(
   end
 
   a_read_no_data :
-  assert property (@(posedge clk) disable iff (engine_rst)
+  assert property (@(posedge clk) disable iff (engine_rst || !reset_seen)
       upd_valid && read_op |-> upd_mask == '0 && (upd_data & ~read_data_used) == '0)
   else begin
     failures++;
@@ -264,7 +272,7 @@ module dfc_update_checker #(
   end
 
   a_commit_quiet :
-  assert property (@(posedge clk) disable iff (engine_rst) commit_window && upd_fire |-> burst_op)
+  assert property (@(posedge clk) disable iff (engine_rst || !reset_seen) commit_window && upd_fire |-> burst_op)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -272,7 +280,7 @@ module dfc_update_checker #(
   end
 
   a_commit_single :
-  assert property (@(posedge clk) disable iff (engine_rst) commit_window |-> !commit_valid)
+  assert property (@(posedge clk) disable iff (engine_rst || !reset_seen) commit_window |-> !commit_valid)
   else begin
     failures++;
     dfc_check_pkg::count_failure();

@@ -37,6 +37,14 @@ module dfc_update_hop_checker #(
     );
   end
 
+  // Check nothing until the copy has been high once, because the copy and
+  // the hop start from any state
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // Reset copy follows the port reset
   int unsigned cycles_seen = 0;
 
@@ -54,7 +62,7 @@ module dfc_update_hop_checker #(
 
   // Units take only a request that the hop shows
   ready_with_request :
-  assert property (@(posedge clk) disable iff (rst) m_upd_ready |-> m_upd_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_upd_ready |-> m_upd_valid)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -63,7 +71,7 @@ module dfc_update_hop_checker #(
 
   // The registered ready reaches the engine while it still holds the request
   ready_while_held :
-  assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> s_upd_valid && s_upd_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_upd_ready |=> s_upd_valid && s_upd_ready)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -73,7 +81,7 @@ module dfc_update_hop_checker #(
   // The units see no request in the three cycles after an accept, which are
   // the two cycles the engine still holds it and the cycle it drops valid
   accept_once :
-  assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> !m_upd_valid [* 3])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_upd_ready |=> !m_upd_valid [* 3])
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -82,7 +90,7 @@ module dfc_update_hop_checker #(
 
   // A request is hidden only after a unit has taken it
   request_forward :
-  assert property (@(posedge clk) disable iff (rst) !$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$past(
       rst
   ) |-> (m_upd_valid == ($past(
       s_upd_valid
@@ -100,7 +108,7 @@ module dfc_update_hop_checker #(
   end
 
   reply_back :
-  assert property (@(posedge clk) disable iff (rst) !$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$past(
       rst
   ) |-> (s_upd_ready == $past(
       m_upd_ready
@@ -116,7 +124,7 @@ module dfc_update_hop_checker #(
   // The engine drops its request for a cycle after every transfer, which
   // clears the hop's taken flag before the next request arrives
   engine_gap :
-  assert property (@(posedge clk) disable iff (rst) s_upd_valid && s_upd_ready |=> !s_upd_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_upd_valid && s_upd_ready |=> !s_upd_valid)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -124,7 +132,7 @@ module dfc_update_hop_checker #(
   end
 
   reply_data_back :
-  assert property (@(posedge clk) disable iff (rst) !$past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$past(
       rst
   ) |-> s_upd_rsp_data == $past(
       m_upd_rsp_data
@@ -137,7 +145,7 @@ module dfc_update_hop_checker #(
 
   // The engine completes the request that the unit took, with its contents
   transfer_contents :
-  assert property (@(posedge clk) disable iff (rst) m_upd_ready |=> s_request == $past(m_request))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_upd_ready |=> s_request == $past(m_request))
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -170,7 +178,7 @@ module dfc_update_hop_checker #(
   end
 
   accept_once_per_request :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_upd_ready |-> !(taken_any && (taken_request == shown_request)))
   else begin
     failures++;
@@ -179,10 +187,10 @@ module dfc_update_hop_checker #(
   end
 
   c_accept :
-  cover property (@(posedge clk) disable iff (rst) m_upd_ready);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) m_upd_ready);
 
   c_response :
-  cover property (@(posedge clk) disable iff (rst) m_upd_rsp_valid);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) m_upd_rsp_valid);
 
 endmodule
 

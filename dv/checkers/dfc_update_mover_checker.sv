@@ -35,6 +35,14 @@ module dfc_update_mover_checker #(
 
   int   failures = 0;
 
+  // Check nothing until the engine's reset copy has been high once, because
+  // it starts from any state
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // A bucket listed twice could put one bucket on a path twice
   logic duplicate;
   logic too_deep;
@@ -53,7 +61,7 @@ module dfc_update_mover_checker #(
   end
 
   a_no_revisit :
-  assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !duplicate)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state != S_IDLE |-> !duplicate)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -61,7 +69,7 @@ module dfc_update_mover_checker #(
   end
 
   a_depth :
-  assert property (@(posedge clk) disable iff (rst) state != S_IDLE |-> !too_deep)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state != S_IDLE |-> !too_deep)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -69,7 +77,7 @@ module dfc_update_mover_checker #(
   end
 
   a_budget :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       state inside {[S_READ : S_ADVANCE]} |-> count <= NODES && {1'b0, head} < count)
   else begin
     failures++;
@@ -79,7 +87,7 @@ module dfc_update_mover_checker #(
 
   // One search at a time, and responses only where they are awaited
   a_start_idle :
-  assert property (@(posedge clk) disable iff (rst) start |-> state == S_IDLE)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) start |-> state == S_IDLE)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -87,7 +95,7 @@ module dfc_update_mover_checker #(
   end
 
   a_rsp_awaited :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       rsp_valid |-> state == S_READ_WAIT || state == S_SOURCE_WAIT)
   else begin
     failures++;
@@ -96,7 +104,7 @@ module dfc_update_mover_checker #(
   end
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (rst) state == S_IDLE |-> !req_valid && !done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state == S_IDLE |-> !req_valid && !done)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -104,7 +112,7 @@ module dfc_update_mover_checker #(
   end
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (rst) done |=> !done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) done |=> !done)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -112,7 +120,7 @@ module dfc_update_mover_checker #(
   end
 
   a_found_done :
-  assert property (@(posedge clk) disable iff (rst) found |-> done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) found |-> done)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -121,7 +129,7 @@ module dfc_update_mover_checker #(
 
   // Every mover write sets both epochs' bits of the way, so a move never changes a view
   a_write_both :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       req_valid && req_op == `DFC_UOP_EX_WRITE |-> req_vis_we == 2'b11)
   else begin
     failures++;
@@ -131,7 +139,7 @@ module dfc_update_mover_checker #(
 
   // A request stays up, unchanged, until the engine has put it on the bus
   a_req_held :
-  assert property (@(posedge clk) disable iff (rst) req_valid && !req_done |=> req_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) req_valid && !req_done |=> req_valid && $stable(
       {req_op, req_addr, req_vis_we, req_vis_val, req_entry}
   ))
   else begin
@@ -141,7 +149,7 @@ module dfc_update_mover_checker #(
   end
 
   a_ops :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       req_valid |-> req_op == `DFC_UOP_EX_READ || req_op == `DFC_UOP_EX_WRITE)
   else begin
     failures++;
@@ -158,7 +166,7 @@ module dfc_update_mover_checker #(
   end
 
   a_progress :
-  assert property (@(posedge clk) disable iff (rst) busy_cycles < PROGRESS_CYCLES)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) busy_cycles < PROGRESS_CYCLES)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
@@ -166,10 +174,10 @@ module dfc_update_mover_checker #(
   end
 
   c_found :
-  cover property (@(posedge clk) disable iff (rst) done && found);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) done && found);
 
   c_not_found :
-  cover property (@(posedge clk) disable iff (rst) done && !found);
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) done && !found);
 
 endmodule
 
