@@ -174,12 +174,13 @@ tunnel_ports      VXLAN, GENEVE and GTP-U on their reset ports, on moved ports,
                   ports again, with plain UDP on every port that a tunnel has
                   left or will take. GRE with and without its key and checksum.
 keep_window       On every tap at line rate, frames whose first or second beat is
-                  partly kept and not last, which are frame errors, beside frames
-                  with ``tuser`` in the window, partly kept last beats, a partly
-                  kept third beat and whole beats. Every frame hits a rule with a
-                  counter and a meter of its port. The beats on the taps, the
-                  results, the counters, the statistics and the interrupt bits
-                  are checked against the frames sent.
+                  partly kept or has ``tkeep`` holes and is not last, which are
+                  frame errors, beside frames with ``tuser`` in the window, partly
+                  kept last beats, a partly kept third beat and whole beats.
+                  Every frame hits a rule with a counter and a meter of its port.
+                  The beats on the taps, the results, the counters, the
+                  statistics and the interrupt bits are checked against the
+                  frames sent.
 update_stress     Every kind of command to every stage, back to back in every
                   order on both rings under line-rate traffic, described below.
 ================  ===============================================================

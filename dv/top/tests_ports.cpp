@@ -33,6 +33,7 @@ enum KeepKind {
   kSecondLast,
   kUserError,
   kThirdPartly,
+  kHole,
   kKindCount
 };
 
@@ -49,12 +50,15 @@ const KindInfo kKinds[kKindCount] = {
     {"second beat last, partly kept", false},
     {"tuser in the window", true},
     {"third beat partly kept, not last", false},
+    {"hole in the first or second beat", true},
 };
 
-// Share of each kind in a run of twelve frames
-const KeepKind kDeck[12] = {kWhole,        kWhole,     kWhole,      kWhole,
-                            kWhole,        kWhole,     kFirstPartly, kSecondPartly,
-                            kFirstLast,    kSecondLast, kUserError, kThirdPartly};
+// Share of each kind in a run of sixteen frames
+const int kDeckSize = 16;
+const KeepKind kDeck[kDeckSize] = {kWhole,       kWhole,        kWhole,      kWhole,
+                                   kWhole,       kWhole,        kWhole,      kWhole,
+                                   kFirstPartly, kSecondPartly, kHole,       kHole,
+                                   kFirstLast,   kSecondLast,   kUserError,  kThirdPartly};
 
 // The first two beats of a frame as the tap carried them
 struct TapSeen {
@@ -68,6 +72,7 @@ struct SentFrame {
   int port = 0;
   int kind = kWhole;
   int length = 0;
+  int hole_beat = -1;
   bool result = false;
   TapSeen seen;
 };
@@ -87,7 +92,7 @@ class KeepTest {
   int stray_beats_ = 0;
 
   void load(int which);
-  Frame make(int port, int kind);
+  Frame make(int port, int kind, int* hole_beat);
   void watch();
   void check(int which, const Expected& e, const Result& got);
   bool driven_as_planned(const SentFrame& f) const;
@@ -121,7 +126,7 @@ void KeepTest::load(int which) {
     issue(bench_, in, mtr_config_command(kMeterBase + p, meter(3.0, 6.0, 2000, 4000, false, false)));
 }
 
-Frame KeepTest::make(int port, int kind) {
+Frame KeepTest::make(int port, int kind, int* hole_beat) {
   std::mt19937_64& rng = bench_.rng;
   PacketSpec s;
   s.ip.version = 4;
@@ -162,6 +167,9 @@ Frame KeepTest::make(int port, int kind) {
       keep[2] = 1 + static_cast<int>(rng() % 63);
       s.length = 128 + keep[2] + 1 + random;
       break;
+    case kHole:
+      s.length = 129 + random;
+      break;
     default:
       s.length = 64 + random;
       break;
@@ -169,6 +177,16 @@ Frame KeepTest::make(int port, int kind) {
   Frame f = bench_.make_frame(s);
   if (keep[0] != 64 || keep[1] != 64 || keep[2] != 64) f.beat_bytes.assign(keep, keep + 3);
   if (kind == kUserError) f.error_beat = static_cast<int>(rng() % 2);
+
+  // Clear one to three tkeep bits of beat 0 past the headers, or anywhere in beat 1
+  *hole_beat = -1;
+  if (kind == kHole) {
+    *hole_beat = static_cast<int>(rng() % 2);
+    const int low = *hole_beat ? 0 : 54;
+    const int holes = 1 + static_cast<int>(rng() % 3);
+    for (int i = 0; i < holes; ++i)
+      f.keep_clear[*hole_beat] |= uint64_t(1) << (low + static_cast<int>(rng() % (64 - low)));
+  }
   return f;
 }
 
@@ -205,6 +223,8 @@ bool KeepTest::driven_as_planned(const SentFrame& f) const {
       return one_beat && s.partly[0];
     case kSecondLast:
       return s.beats == 2 && !s.partly[0] && s.partly[1] && s.last[1];
+    case kHole:
+      return s.beats >= 3 && s.partly[f.hole_beat] && !s.partly[1 - f.hole_beat];
     default:
       return !(s.partly[0] && !s.last[0]) && !(s.beats >= 2 && s.partly[1] && !s.last[1]);
   }
@@ -293,11 +313,13 @@ void KeepTest::run() {
   for (int w = 0; w < 2; ++w)
     for (int p = 0; p < 2; ++p) {
       std::vector<int> kinds;
-      for (int i = 0; i < kFramesPerPort; ++i) kinds.push_back(kDeck[i % 12]);
+      for (int i = 0; i < kFramesPerPort; ++i) kinds.push_back(kDeck[i % kDeckSize]);
       std::shuffle(kinds.begin(), kinds.end(), bench_.rng);
       for (int kind : kinds) {
-        const Frame f = make(p, kind);
+        int hole_beat = -1;
+        const Frame f = make(p, kind, &hole_beat);
         SentFrame& sent = frames_[f.id];
+        sent.hole_beat = hole_beat;
         sent.which = w;
         sent.port = p;
         sent.kind = kind;
