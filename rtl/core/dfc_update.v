@@ -55,7 +55,6 @@ module dfc_update #(
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
   localparam CPL_ENTRY_W = `DFC_CPL_MTR_TIME + `DFC_TIME_W;
   localparam CPL_DEPTH = 4;
-  localparam TAIL = `DFC_RST_TAIL;
 
   // Bus owners
   localparam [1:0] OWNER_SEQ = 2'd0;
@@ -171,18 +170,15 @@ module dfc_update #(
   // Ignore the engine during the port reset and its tail. The engine clears a
   // cycle after the port, so a completion it gives in those cycles belongs to
   // a command taken before the reset.
-  reg  [TAIL-1:0] tail_reg;
-  wire            engine_ignored;
+  wire engine_ignored;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      tail_reg <= {TAIL{1'b1}};
-    end else begin
-      tail_reg <= {1'b0, tail_reg[TAIL-1:1]};
-    end
-  end
-
-  assign engine_ignored = rst || tail_reg[0];
+  dfc_reset_tail #(
+      .TAIL(`DFC_RST_TAIL)
+  ) u_tail (
+      .clk     (clk),
+      .rst     (rst),
+      .rst_tail(engine_ignored)
+  );
 
   // Command input slice
   wire                  cmd_tvalid;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/core/dfc_reset_copy.v
+rtl/core/dfc_reset_tail.v
 rtl/core/dfc_axis_slice.v
 rtl/core/dfc_update_decode.v
 rtl/core/dfc_update_burst_buf.v
