@@ -129,8 +129,9 @@ stash_stages      Keys that share both buckets in every stage, inserted with the
                   stages interleaved until every stash is full (64 entries in
                   the receive instance), then refusals, deletes of stash
                   entries and ways that differ by stage, retries before and
-                  after the commit and the move back, with ``STASH_USED`` and
-                  ``EX_REFUSED`` read after each step under traffic.
+                  after the commit and the move back, with ``STASH_STAGE``,
+                  ``STASH_USED`` and ``EX_REFUSED`` read after every stash entry
+                  and each later step under traffic.
 jumps             A rule set that reaches every stage through jumps and defaults.
 seg_replace       A rule replaced at its own priority by writing a spare segment
                   and swapping it in with one commit, under traffic.
@@ -306,6 +307,13 @@ mover.*            A successful insert by its displacements (0 to 8, from the
                    stash placement and a refusal.
 stash.used.*       Each value of ``STASH_USED`` read from 0 to 16, and any value
                    above 16 (stash entries in more than one stage).
+stash.stage.*      Each value from 0 to 16 of each stage's field of
+                   ``STASH_STAGE`` read, by instance and stage
+                   (``stash.stage.rx.s2.5``). A field above 16, or a nonzero
+                   field of a stage that the instance lacks, fails the test.
+mtr_read.*         An MTR_READ with status OK, by the half it reads (``config``
+                   1 or 0) and by whether the meter is configured (the enable
+                   bit of the completion).
 queue.*            A header queue with four waiting, and a refused header.
 =================  ==============================================================
 

@@ -16,6 +16,11 @@ const char* kFates[4] = {"pass", "drop", "queue", "rss"};
 const char* kHits[3] = {"default", "wildcard", "exact"};
 const int kRunLength = 64;
 
+std::string stage_bin(int which, int stage, int used) {
+  return std::string("stash.stage.") + (which == kReceive ? "rx" : "tx") + ".s" +
+         std::to_string(stage) + "." + std::to_string(used);
+}
+
 std::string l3_name(uint8_t info) {
   if (info >> DEF_L3I_IPV4 & 1u) return "v4";
   if (info >> DEF_L3I_IPV6 & 1u) return "v6";
@@ -77,8 +82,17 @@ Fcov::Fcov() {
   declare("mover.refused");
   for (int n = 0; n <= 16; ++n) declare("stash.used." + std::to_string(n));
   declare("stash.used.above_16");
+  for (int w = 0; w < 2; ++w)
+    for (int s = 0; s < (w == kReceive ? 4 : 1); ++s)
+      for (int n = 0; n <= MoverTable::kStash; ++n)
+        declare(stage_bin(w, s, n));
   declare("queue.full");
   declare("queue.overflow");
+
+  // Meter read-back, each half of a configured and an unconfigured meter
+  for (const char* half : {"config", "tokens"})
+    for (const char* state : {"configured", "unconfigured"})
+      declare(std::string("mtr_read.") + half + "." + state);
 }
 
 void Fcov::hit(const std::string& bin, uint64_t count) {
@@ -210,6 +224,11 @@ void Fcov::completion(const Instance& in, const Command& cmd, const Bits& got) {
     }
   } else if (cmd.opcode == DEF_OP_EX_DELETE && status == DEF_ST_OK) {
     for (const std::string& key : refused_[in.which][stage]) deleted_since_[in.which][stage].insert(key);
+  } else if (cmd.opcode == DEF_OP_MTR_READ && status == DEF_ST_OK) {
+    const bool config = cmd.beats[0].get(DEF_CMD_MTR_CONFIG, 1);
+    const bool enabled = got.get(DEF_CPL_MTR_ENABLE, 1);
+    hit(std::string("mtr_read.") + (config ? "config." : "tokens.") +
+        (enabled ? "configured" : "unconfigured"));
   }
 }
 
@@ -220,6 +239,17 @@ void Fcov::cycle(const Instance& in, int refused) {
     full_[in.which][p] = full;
   }
   if (refused) hit("queue.overflow", static_cast<uint64_t>(refused));
+
+  // Take STASH_STAGE reads off the register port, where the instance is known. A field above 16
+  // or a nonzero field of a missing stage names an undeclared bin, which fails the test.
+  const InstancePins& pins = in.pins;
+  if (in.axil.busy_read && in.axil.raddr == DFC_REG_STASH_STAGE && *pins.rvalid && *pins.rready) {
+    const uint32_t value = *pins.rdata;
+    for (int s = 0; s < 4; ++s) {
+      const int used = static_cast<int>(DFC_STASH_STAGE(value, static_cast<uint32_t>(s)));
+      if (s < in.stages || used) hit(stage_bin(in.which, s, used));
+    }
+  }
 }
 
 void Fcov::register_read(uint16_t addr, uint32_t value) {

@@ -820,19 +820,31 @@ void StashTest::look_up_all(const char* what) {
   feeding_ = true;
 }
 
-// STASH_USED is the sum over the stages, read against the plan and the model
+// STASH_STAGE holds each stage's entries and STASH_USED their sum, read against the plan and
+// the model
 void StashTest::check_stash(const char* when) {
   for (int w : which_) {
     Instance& in = *bench_.inst[w];
     int planned = 0;
-    for (const StageKeys& k : stages_[w]) planned += k.plan.stash_used();
+    uint32_t by_stage = 0;
     std::printf("%s: %s, stash entries by stage", in.name, when);
-    for (const StageKeys& k : stages_[w]) std::printf(" %d", k.plan.stash_used());
+    for (size_t s = 0; s < stages_[w].size(); ++s) {
+      const int used = stages_[w][s].plan.stash_used();
+      std::printf(" %d", used);
+      if (in.core.stash_used(static_cast<int>(s)) != used)
+        bench_.error(std::string(in.name) + ": the model holds " +
+                     std::to_string(in.core.stash_used(static_cast<int>(s))) +
+                     " stash entries in stage " + std::to_string(s) + ", planned " +
+                     std::to_string(used));
+      planned += used;
+      by_stage |= static_cast<uint32_t>(used) << (8 * s);
+    }
     std::printf(", %d in all\n", planned);
     if (in.core.stash_used() != planned)
       bench_.error(std::string(in.name) + ": the model holds " +
                    std::to_string(in.core.stash_used()) + " stash entries, planned " +
                    std::to_string(planned));
+    bench_.check_reg(w, DFC_REG_STASH_STAGE, by_stage, "STASH_STAGE");
     bench_.check_reg(w, DFC_REG_STASH_USED, static_cast<uint32_t>(planned), "STASH_USED");
     bench_.check_reg(w, DFC_REG_EX_REFUSED, refused_[w], "EX_REFUSED");
   }
@@ -893,13 +905,14 @@ void StashTest::run() {
   feeding_ = true;
   check_stash("after the groups");
 
-  // Fill the ways of every stage, then the stashes a quarter at a time, the stages interleaved
+  // Fill the ways of every stage, then the stashes an entry at a time, the stages interleaved,
+  // so the registers are read at every stash fill
   std::printf("fill every stage's ways and stash, the stages interleaved\n");
   const int stored = 2 * kWays + kStash;
   for (int i = 0; i < stored; ++i) {
     for (int w : which_)
       for (size_t s = 0; s < stages_[w].size(); ++s) insert(w, static_cast<int>(s), i);
-    if (i >= 2 * kWays - 1 && (i + 1 - 2 * kWays) % (kStash / 4) == 0) {
+    if (i >= 2 * kWays - 1) {
       wait_rings("a round of inserts");
       check_stash("after a round of inserts");
     }

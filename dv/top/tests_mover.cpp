@@ -31,6 +31,14 @@ struct Flow : FlowKey {
 };
 const uint8_t kTcpFlags = 0x10;
 
+// STASH_STAGE against the model's stash of each stage
+void check_stash_stages(Bench& bench, Instance& in) {
+  uint32_t by_stage = 0;
+  for (int s = 0; s < in.stages; ++s)
+    by_stage |= static_cast<uint32_t>(in.core.stash_used(s)) << (8 * s);
+  bench.check_reg(in.which, DFC_REG_STASH_STAGE, by_stage, "STASH_STAGE");
+}
+
 class FillRun {
  public:
   FillRun(Bench& bench, Instance& in) : bench_(bench), in_(in) {}
@@ -127,6 +135,7 @@ void FillRun::check_stash() {
     bench_.error(std::string(in_.name) + ": STASH_USED " + std::to_string(used) + " over 16");
   bench_.check_reg(in_.which, DFC_REG_STASH_USED, static_cast<uint32_t>(in_.core.stash_used()),
                    "STASH_USED");
+  check_stash_stages(bench_, in_);
 }
 
 // Insert a key whose path moves a committed flow, with that flow in every slot of port 0
@@ -955,6 +964,7 @@ void PathTest::run() {
                place_info(2, 0, i));
   }
   commit_and_wait("the stash inserts and their commit");
+  for (int w = 0; w < 2; ++w) check_stash_stages(bench_, *bench_.inst[w]);
   look_up_all("with the stash full");
 
   // With the stash full the same search ends in a refusal that changes nothing
@@ -966,6 +976,7 @@ void PathTest::run() {
   }
   lookups_in_every_slot("the refused insert");
   commit_and_wait("the commit after the refusal");
+  for (int w = 0; w < 2; ++w) check_stash_stages(bench_, *bench_.inst[w]);
   look_up_all("after the refusal and a commit");
 
   for (int w = 0; w < 2; ++w) {
