@@ -79,7 +79,13 @@ module dfc_cntmtr_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (unit_rst);
+  // Hold the checks off until the reset copies have seen the port reset,
+  // because the registers start from random values
+  int unsigned                 cycles_run = 0;
+  logic        [GROUP_DEPTH:1] port_history = '1;
+  logic                        unit_rst;
+
+  default disable iff (unit_rst || cycles_run <= GROUP_DEPTH);
 
   assign cnt_read = upd_ready && (upd_op == UOP_CNT_READ);
   assign mtr_read = upd_ready && (upd_op == UOP_MTR_READ);
@@ -106,10 +112,6 @@ module dfc_cntmtr_checker #(
   end
 
   // Keep the port reset of the last cycles
-  int unsigned                 cycles_run = 0;
-  logic        [GROUP_DEPTH:1] port_history = '1;
-  logic                        unit_rst;
-
   always_ff @(posedge clk) begin
     if (cycles_run <= GROUP_DEPTH) cycles_run <= cycles_run + 1;
     port_history <= (port_history << 1) | GROUP_DEPTH'(rst_port);

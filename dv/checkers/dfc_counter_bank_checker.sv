@@ -41,7 +41,11 @@ module dfc_counter_bank_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  // Hold the checks off until the reset copies have seen the port reset,
+  // because the registers start from random values
+  int unsigned cycles_run = 0;
+
+  default disable iff (rst || cycles_run <= GROUP_DEPTH);
 
   // Bound the copies by the offsets
   if (RESET_DEPTH > LOOKUP_OFFSET || RESET_DEPTH > UPDATE_OFFSET) begin : g_unit_too_deep
@@ -63,8 +67,7 @@ module dfc_counter_bank_checker #(
   end
 
   // Reset copies
-  int unsigned                 cycles_run = 0;
-  logic        [GROUP_DEPTH:1] port_history;
+  logic [GROUP_DEPTH:1] port_history;
 
   always_ff @(posedge clk) begin
     if (cycles_run <= GROUP_DEPTH) cycles_run <= cycles_run + 1;

@@ -57,7 +57,7 @@ module dfc_pipe_checker #(
 
   // Markers leave exactly DEPTH cycles after they enter
   markers_delayed :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || cycles_run <= RESET_DEPTH)
                    out_valid == valid_history[DEPTH] && out_upd == upd_history[DEPTH])
   else begin
     failures++;

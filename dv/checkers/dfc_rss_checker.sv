@@ -48,7 +48,11 @@ module dfc_rss_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  // Hold the checks off until the reset copies have seen the port reset,
+  // because the registers start from random values
+  int unsigned cycles_run = 0;
+
+  default disable iff (rst || cycles_run <= GROUP_DEPTH);
 
   // Bound the copies by the offsets. The hash types take the group copy and
   // are written at the unit input.
@@ -63,7 +67,6 @@ module dfc_rss_checker #(
   end
 
   // Reset copies
-  int unsigned                 cycles_run = 0;
   logic        [GROUP_DEPTH:1] port_history;
 
   always_ff @(posedge clk) begin
@@ -222,7 +225,8 @@ module dfc_rss_checker #(
 
   empty_after_reset :
   assert property (@(posedge clk) disable iff (1'b0)
-                   $fell(rst_tables) |-> types_zero && table_written == '0)
+                   cycles_run > GROUP_DEPTH && $fell(rst_tables) |->
+      types_zero && table_written == '0)
   else begin
     failures++;
     dfc_check_pkg::count_failure();
