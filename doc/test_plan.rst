@@ -498,8 +498,9 @@ dfc_ingress_epoch      A header issued outside a commit gets the   ``epoch_activ
                        active epoch (``ie_epoch_when_idle``)
 dfc_ingress_epoch      ``commit_switch`` comes only for an armed   ``switch_when_armed``
                        commit (``ie_switch_when_armed``)
-dfc_ingress_epoch      A commit request in reset or in the reset   ``commit_ignored_in_tail``
-                       tail arms nothing (``ie_no_arm_after_tail``)
+dfc_ingress_epoch      A commit request in reset or in the         ``commit_ignored_in_tail``
+                       reset tail arms nothing
+                       (``ie_no_arm_after_tail``)
 dfc_counter_bank       A read answers in the fourth cycle, and     ``response_when_read``
                        only then (``cb_response_when_read``)
 dfc_counter_bank       A read gives the packets and bytes of       ``read_gives_model_value``

@@ -80,6 +80,17 @@ module dfc_core_checker #(
 
   assign due = line[DELAY-1];
 
+  // Units behind the ports keep what they held before a reset until their
+  // own copies clear them, so their checks wait for the reset tail to end
+  logic [`DFC_RST_TAIL-1:0] tail_model;
+  logic                     tail;
+
+  always @(posedge clk) begin
+    tail_model <= {tail_model[`DFC_RST_TAIL-2:0], rst};
+  end
+
+  assign tail = rst || (|tail_model);
+
   // One result per accepted header, L cycles on, in order. The line is
   // emptied by every reset, so a result of a header taken before a reset,
   // however short, is caught as a result without a header.
@@ -132,7 +143,7 @@ module dfc_core_checker #(
   // 0 goes first.
   for (genvar port = 0; port < 2; port++) begin : g_held
     held_update_made :
-    assert property (@(posedge clk) disable iff (rst) held_ready[port] && !$past(
+    assert property (@(posedge clk) disable iff (tail) held_ready[port] && !$past(
         held_ready[port]
     ) |-> ##[0:5] held_release[port])
     else begin
@@ -160,28 +171,28 @@ module dfc_core_checker #(
   end
 
   parser_markers :
-  assert property (@(posedge clk) disable iff (rst) !(parse_valid && parse_upd))
+  assert property (@(posedge clk) disable iff (tail) !(parse_valid && parse_upd))
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: parser valid and upd together");
   end
 
   compress_markers :
-  assert property (@(posedge clk) disable iff (rst) !(cmp_valid && cmp_upd))
+  assert property (@(posedge clk) disable iff (tail) !(cmp_valid && cmp_upd))
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: compress valid and upd together");
   end
 
   stage_markers :
-  assert property (@(posedge clk) disable iff (rst) (chain_valid & chain_upd) == '0)
+  assert property (@(posedge clk) disable iff (tail) (chain_valid & chain_upd) == '0)
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: stage valid and upd together");
   end
 
   post_markers :
-  assert property (@(posedge clk) disable iff (rst) !(post_valid && post_upd))
+  assert property (@(posedge clk) disable iff (tail) !(post_valid && post_upd))
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: post section valid and upd together");
@@ -189,14 +200,14 @@ module dfc_core_checker #(
 
   // The update marker keeps its place in the pipeline
   upd_to_parser :
-  assert property (@(posedge clk) disable iff (rst) ing_upd |-> ##`DFC_PARSE_LAT parse_upd)
+  assert property (@(posedge clk) disable iff (tail) ing_upd |-> ##`DFC_PARSE_LAT parse_upd)
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: update slot lost in the parser");
   end
 
   upd_to_stages :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (tail)
       cmp_upd |-> ##(`DFC_STAGE_LAT * NUM_STAGES) chain_upd[NUM_STAGES])
   else begin
     dfc_check_pkg::count_failure();
@@ -205,7 +216,7 @@ module dfc_core_checker #(
 
   // Update bus replies come from one unit at a time
   one_ready :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (tail) $onehot0(
       {cmp_hop_ready, stage_upd_ready, post_hop_ready}
   ) && $onehot0(
       {cmp_upd_ready, rss_upd_ready, cntmtr_upd_ready}
@@ -218,7 +229,7 @@ module dfc_core_checker #(
   // A unit's accept comes back registered while the engine still holds the
   // request, so every transfer completes exactly one cycle after the accept
   ready_needs_request :
-  assert property (@(posedge clk) disable iff (rst) upd_ready |-> upd_valid)
+  assert property (@(posedge clk) disable iff (tail) upd_ready |-> upd_valid)
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: update ready without a request");
@@ -227,7 +238,7 @@ module dfc_core_checker #(
   // The hops show the transferred request for two more cycles, and no unit
   // may take that copy
   accept_once :
-  assert property (@(posedge clk) disable iff (rst) upd_valid && upd_ready |=> !upd_ready [* 2])
+  assert property (@(posedge clk) disable iff (tail) upd_valid && upd_ready |=> !upd_ready [* 2])
   else begin
     dfc_check_pkg::count_failure();
     $error("%m: update ready again right after a transfer");
@@ -251,7 +262,7 @@ module dfc_core_checker #(
   end
 
   update_wait_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (tail)
       (since_reset >= MARKERS_RUNNING) && upd_valid && !$past(
       upd_valid
   ) |-> ##[0:WAIT_MAX] upd_ready)
@@ -261,7 +272,7 @@ module dfc_core_checker #(
   end
 
   one_response :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
+  assert property (@(posedge clk) disable iff (tail) $onehot0(
       {cmp_hop_rsp_valid, stage_rsp_valid, post_hop_rsp_valid}
   ) && $onehot0(
       {cmp_rsp_valid, rss_rsp_valid, cntmtr_rsp_valid}

@@ -10,8 +10,10 @@ dv/checkers/dfc_exact_checker.sv
 dv/checkers/dfc_wcam_checker.sv
 dv/checkers/dfc_wcam_segment_checker.sv
 dv/checkers/dfc_resolve_checker.sv
+dv/checkers/dfc_stage_checker.sv
 dv/checkers/dfc_keybuild_checker.sv
 dv/checkers/dfc_rss_checker.sv
+dv/checkers/dfc_pipe_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv
 dv/checkers/dfc_counter_bank_checker.sv
 dv/checkers/dfc_meter_checker.sv

@@ -796,13 +796,13 @@ module tb_core;
   endtask
 
   // One-cycle reset while headers of both ports are in the pipeline
-  task automatic short_reset_phase();
+  task automatic short_reset_phase(int delay);
     fork
       tap_traffic(0, 0, 16);
       tap_traffic(0, 1, 16);
       tap_traffic(1, 0, 4);
       begin
-        repeat (LATENCY[0] / 2 + 20) @(negedge clk);
+        repeat (delay) @(negedge clk);
         $display("rx: one-cycle reset at cycle %0d, %0d results due", cycle, expected[0].size());
         rst[0] = 1'b1;
         @(negedge clk);
@@ -996,10 +996,12 @@ module tb_core;
     held_time_commit();
     drain();
 
-    // Receive reset for one cycle in mid-traffic
+    // Receive reset for one cycle in mid-traffic, at several slot phases
     $display("one-cycle receive reset in mid-traffic");
-    short_reset_phase();
-    drain();
+    for (int phase = 0; phase < 4; phase++) begin
+      short_reset_phase(LATENCY[0] / 2 + 20 + 5 * phase);
+      drain();
+    end
     expect_reg(0, REG_STASH_STAGE, 32'd0, "STASH_STAGE after reset");
 
     // Partly kept beats
