@@ -452,9 +452,8 @@ MTR_READ
   index of 1,024 or more. With ``config`` 1 the completion holds the meter's
   configuration, and with ``config`` 0 its buckets and its time. Tokens are
   bytes with 24 fraction bits. A meter that is not enabled, including one
-  never configured, reads as all zeros. The read runs in an update slot in the
-  same way as CNT_READ, so it sees every header and every frame-end charge
-  ordered before that slot and none ordered after it.
+  never configured, reads as all zeros. The read is ordered among the headers
+  and charges as described in `Counters and meters`_.
 
   =======  ======  ==========================================
   Bits     Config  Field
