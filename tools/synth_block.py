@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TOOLS = os.path.dirname(os.path.abspath(__file__))
@@ -214,25 +215,34 @@ def rename(args, blocks, name):
     return sorted(set(mapping.values()))
 
 
-def walk(args, blocks, top, sources):
+def walk(args, blocks, top, sources, scheduler):
     """Synthesize top down, so that each parent names the parameters of its children.
 
-    The blocks of one level are independent, so up to --jobs of them run at
-    once.
+    A block's children are started as soon as its own netlist is written,
+    side by side with the other blocks while their memory fits.
     """
     tree = {}
-    level = [top]
-    while level:
-        level = [name for name in dict.fromkeys(level) if name not in tree]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            for future in [pool.submit(synthesize, args, blocks, name, sources) for name in level]:
-                future.result()
-        following = []
-        for name in level:
-            tree[name] = rename(args, blocks, name)
-            following.extend(tree[name])
-        level = following
+    queued = set()
+
+    def task(name):
+        queued.add(name)
+
+        def then(found):
+            tree[name] = found
+            return [task(child) for child in found if child not in queued]
+
+        return Task(f"synth:{name}", lambda: synthesize_and_rename(args, blocks, name, sources),
+                    scheduler.estimate(f"synth:{name}", 3e9), then=then)
+
+    failed = scheduler.run([task(top)])
+    if failed:
+        sys.exit(f"synth-block: synthesis failed: {' '.join(sorted(failed))}")
     return tree
+
+
+def synthesize_and_rename(args, blocks, name, sources):
+    synthesize(args, blocks, name, sources)
+    return rename(args, blocks, name)
 
 
 def descendants(tree, name, stop_at_macros, blocks):
@@ -246,7 +256,11 @@ def descendants(tree, name, stop_at_macros, blocks):
 
 
 def stitch(args, blocks, tree):
-    """Write each macro with its units, and each macro with all below it."""
+    """Write each macro with its units, and each macro with all below it.
+
+    The block tree of the build folder keeps the rows of earlier walks, so a
+    walk from a block lower down does not hide the rest of the block.
+    """
     folder = os.path.join(args.out, "netlists")
     os.makedirs(folder, exist_ok=True)
     for name in tree:
@@ -261,8 +275,15 @@ def stitch(args, blocks, tree):
                         output.write(handle.read())
             os.replace(path + ".part", path)
         log(f"{name}: netlists/{name}.v holds {', '.join(parts[1:]) or 'nothing below'}")
-    with open(os.path.join(args.out, "tree.json"), "w") as handle:
-        json.dump(tree, handle, indent=1)
+    tree_path = os.path.join(args.out, "tree.json")
+    merged = {}
+    if os.path.exists(tree_path):
+        with open(tree_path) as handle:
+            merged = json.load(handle)
+    merged.update(tree)
+    with open(tree_path + ".part", "w") as handle:
+        json.dump(merged, handle, indent=1)
+    os.replace(tree_path + ".part", tree_path)
 
 
 def load_models(path):
@@ -354,28 +375,6 @@ def tree_rss(root):
     return total
 
 
-def run_logged(command, log_path, env=None, limit=None):
-    """Run with output to a file. A run that grows past the memory limit is stopped."""
-    with open(log_path, "w") as output:
-        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, env=env)
-        while True:
-            try:
-                return process.wait(timeout=10)
-            except subprocess.TimeoutExpired:
-                pass
-            if limit and tree_rss(process.pid) > limit:
-                output.write(f"\nsynth-block: stopped above the memory limit of {limit / 1e9:.1f} GB\n")
-                output.flush()
-                for pid in sorted(descendant_pids(process.pid), reverse=True):
-                    try:
-                        os.kill(pid, 9)
-                    except OSError:
-                        pass
-                process.kill()
-                process.wait()
-                return -9
-
-
 def descendant_pids(root):
     found = []
     for entry in os.listdir("/proc"):
@@ -397,63 +396,194 @@ def descendant_pids(root):
     return found
 
 
-def block_model(args, blocks, tree, name, models_dir):
-    """Extract the timing model of a block from its whole netlist.
+def available_memory():
+    """Memory that the machine can still give, in bytes."""
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    return 0
 
-    A block that is itself timed with the models of its own children is
-    modelled from the netlist with those models in place.
+
+class MachineShort(Exception):
+    """A step was stopped because the machine ran short of memory."""
+
+
+CURRENT = threading.local()
+RUNNING = {}
+RUNNING_LOCK = threading.Lock()
+SETTINGS = {"reserve": 1.5e9}
+
+
+def run_logged(command, log_path, env=None, limit=None):
+    """Run with output to a file, and stop a run that grows past the memory limit.
+
+    A run is also stopped when the machine has less than the reserve left and
+    it is the largest of the runs of this flow, so that the kernel kills
+    nothing of other users. MachineShort then tells the scheduler to start
+    the step again alone.
     """
-    os.makedirs(models_dir, exist_ok=True)
-    lib = os.path.join(models_dir, f"{name}.lib")
-    below = [m for m in load_models(args.models).get(name, []) if m in descendants(tree, name, False, blocks)]
-    below_libs = [block_model(args, blocks, tree, m, models_dir) for m in below]
-    if below:
-        netlist = write_timing_netlist(args, tree, name, below,
-                                       os.path.join(args.out, "netlists", f"{name}_timing.v"))
-    else:
-        netlist = [os.path.join(args.out, "netlists", f"{name}_full.v")]
-    digest = hashlib.sha256()
-    for path in netlist + below_libs:
-        with open(path, "rb") as handle:
-            digest.update(handle.read())
-    key = digest.hexdigest()
-    key_path = lib + ".key"
-    if os.path.exists(lib) and os.path.exists(key_path) and open(key_path).read() == key:
-        log(f"{name}: its timing model is up to date")
-        return lib
-    env = dict(os.environ, MODEL_TOP=name, MODEL_NETLIST=" ".join(netlist), MODEL_SDC=args.model_sdc,
-               MODEL_LIB=lib + ".part", MODEL_BELOW=" ".join(below_libs))
-    how = f" with the models of {', '.join(below)}" if below else ""
-    log(f"{name}: extracting its timing model{how}")
-    start = time.time()
-    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(models_dir, f"{name}.time"),
-                         "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
-                         os.path.join(TOOLS, "block_model.tcl")],
-                        os.path.join(models_dir, f"{name}.log"), env, limit=args.mem_limit * 1e9)
-    if status != 0 or not os.path.exists(lib + ".part"):
-        sys.exit(f"synth-block: the model of {name} failed, see {models_dir}/{name}.log")
-    os.replace(lib + ".part", lib)
-    with open(key_path, "w") as handle:
-        handle.write(key)
-    log(f"{name}: model written in {time.time() - start:.0f} s, peak {peak_memory_file(os.path.join(models_dir, f'{name}.time')) / 1e9:.2f} GB")
-    return lib
+    task = getattr(CURRENT, "task", None)
+    with open(log_path, "w") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, env=env)
+        with RUNNING_LOCK:
+            RUNNING[process.pid] = 0
+        try:
+            while True:
+                try:
+                    return process.wait(timeout=10)
+                except subprocess.TimeoutExpired:
+                    pass
+                rss = tree_rss(process.pid)
+                with RUNNING_LOCK:
+                    RUNNING[process.pid] = rss
+                    largest = rss >= max(RUNNING.values())
+                if task is not None:
+                    task.rss = rss
+                    task.peak = max(task.peak, rss)
+                reason = None
+                if limit and rss > limit:
+                    reason = f"stopped above the memory limit of {limit / 1e9:.1f} GB"
+                elif largest and available_memory() < SETTINGS["reserve"]:
+                    reason = (f"stopped at {rss / 1e9:.1f} GB, because the machine had less than "
+                              f"{SETTINGS['reserve'] / 1e9:.1f} GB left")
+                if reason is None:
+                    continue
+                output.write(f"\nsynth-block: {reason}\n")
+                output.flush()
+                for pid in sorted(descendant_pids(process.pid), reverse=True):
+                    try:
+                        os.kill(pid, 9)
+                    except OSError:
+                        pass
+                process.kill()
+                process.wait()
+                log(f"{os.path.basename(os.path.dirname(log_path))}: {reason}")
+                if "machine" in reason:
+                    raise MachineShort(reason)
+                return -9
+        finally:
+            with RUNNING_LOCK:
+                RUNNING.pop(process.pid, None)
 
 
-def build_models(args, blocks, tree, names, models_dir):
-    """Extract the models of several blocks, up to --jobs at once.
+class Task:
+    def __init__(self, name, action, estimate, deps=(), then=None):
+        self.name = name
+        self.action = action
+        self.estimate = estimate
+        self.deps = list(deps)
+        self.then = then
+        self.alone = False
+        self.rss = 0
+        self.peak = 0
+        self.start = 0.0
 
-    The models that these blocks are extracted with come first, one at a
-    time, so that no two runs write the same model.
+
+class Scheduler:
+    """Runs steps side by side while their expected memory fits.
+
+    A step's expected memory is its peak in the last run of this build
+    folder, with a quarter more, or an estimate from its kind and size. A step
+    starts only when the sum of the expected memory of the running steps and
+    its own stays within the limit, and when the machine has that much left
+    beside the growth still expected of the running steps. A step that is
+    larger than the limit runs alone.
     """
-    table = load_models(args.models)
-    below = []
-    for name in names:
-        below += [m for m in table.get(name, []) if m in descendants(tree, name, False, blocks)]
-    for name in dict.fromkeys(below):
-        block_model(args, blocks, tree, name, models_dir)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(block_model, args, blocks, tree, name, models_dir) for name in dict.fromkeys(names)]
-        return [future.result() for future in futures]
+
+    def __init__(self, args):
+        self.jobs = args.jobs
+        self.budget = args.mem_limit * 1e9
+        self.reserve = args.mem_reserve * 1e9
+        self.path = os.path.join(args.out, "peaks.json")
+        self.peaks = {}
+        if os.path.exists(self.path):
+            with open(self.path) as handle:
+                self.peaks = json.load(handle)
+
+    def estimate(self, name, default):
+        if name in self.peaks:
+            return max(0.3e9, 1.25 * self.peaks[name])
+        return default
+
+    def fits(self, task, running):
+        if not running:
+            return True
+        if task.alone:
+            return False
+        if sum(t.estimate for t in running) + task.estimate > self.budget:
+            return False
+        growth = sum(max(0.0, t.estimate - t.rss) for t in running)
+        return available_memory() - self.reserve - growth >= task.estimate
+
+    def perform(self, task):
+        CURRENT.task = task
+        try:
+            return task.action()
+        finally:
+            CURRENT.task = None
+
+    def run(self, tasks):
+        """Run the tasks and those that they add; return the names of those that failed."""
+        pending = {task.name: task for task in tasks}
+        running = {}
+        done, failed = set(), set()
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.jobs) as pool:
+            while pending or running:
+                for task in list(pending.values()):
+                    if any(dep in failed for dep in task.deps):
+                        log(f"{task.name} not run, because a step before it failed")
+                        failed.add(task.name)
+                        del pending[task.name]
+                ready = [task for task in pending.values() if all(dep in done for dep in task.deps)]
+                ready.sort(key=lambda task: (task.estimate > self.budget, -task.estimate))
+                for task in ready:
+                    if len(running) >= self.jobs:
+                        break
+                    if not self.fits(task, list(running.values())):
+                        continue
+                    del pending[task.name]
+                    task.start = time.time()
+                    task.rss = task.peak = 0
+                    running[pool.submit(self.perform, task)] = task
+                if not running:
+                    if pending:
+                        names = ", ".join(sorted(pending))
+                        sys.exit(f"synth-block: steps wait for one another: {names}")
+                    break
+                finished, _ = concurrent.futures.wait(list(running), timeout=10,
+                                                      return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in finished:
+                    task = running.pop(future)
+                    try:
+                        result = future.result()
+                    except MachineShort:
+                        if task.alone:
+                            log(f"{task.name} FAILED: the machine ran short of memory with the step alone")
+                            failed.add(task.name)
+                        else:
+                            log(f"{task.name} is started again once it can run alone")
+                            task.alone = True
+                            pending[task.name] = task
+                        continue
+                    except BaseException as error:
+                        log(f"{task.name} FAILED: {error}")
+                        failed.add(task.name)
+                        continue
+                    done.add(task.name)
+                    if task.peak:
+                        self.peaks[task.name] = task.peak
+                        self.save()
+                    busy = {other.name for other in running.values()}
+                    for added in (task.then(result) if task.then else []) or []:
+                        if added.name not in set(pending) | done | failed | busy:
+                            pending[added.name] = added
+        return failed
+
+    def save(self):
+        with open(self.path + ".part", "w") as handle:
+            json.dump(self.peaks, handle, indent=1, sort_keys=True)
+        os.replace(self.path + ".part", self.path)
 
 
 def parse_misses(path):
@@ -512,77 +642,384 @@ def write_timing_netlist(args, tree, name, use, netlist):
     return files
 
 
-def time_blocks(args, blocks, tree, top):
-    models = load_models(args.models)
-    models_dir = os.path.join(args.out, "models")
-    results = {}
-    for name in post_order(tree, top, set()):
-        if blocks[name]["kind"] != "macro":
-            continue
-        if args.levels and name not in args.levels.split(","):
-            continue
-        use = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
-        libs = build_models(args, blocks, tree, use, models_dir)
-        if use:
-            netlist = " ".join(write_timing_netlist(
-                args, tree, name, use, os.path.join(args.out, "netlists", f"{name}_timing.v")))
+def clock_period(sdc):
+    """The period of the first clock of the constraints, with a variable of the file resolved."""
+    text = open(sdc).read()
+    values = dict(re.findall(r"^\s*set\s+(\w+)\s+([0-9.]+)\s*$", text, re.M))
+    match = re.search(r"create_clock\b[^\n]*-period\s+(\$\w+|[0-9.]+)", text)
+    if not match:
+        sys.exit(f"synth-block: {sdc} creates no clock with a period")
+    word = match.group(1)
+    if word.startswith("$"):
+        if word[1:] not in values:
+            sys.exit(f"synth-block: {sdc} does not set {word[1:]}")
+        return float(values[word[1:]])
+    return float(word)
+
+
+def point_instance(point):
+    """The instance of a timing point, or None for a port."""
+    point = point.replace("\\", "")
+    if "/" not in point:
+        return None
+    return point.rsplit("/", 1)[0].replace("/", ".")
+
+
+def level_ports(args, name):
+    text = open(os.path.join(args.out, "units", name, f"{name}.v")).read()
+    header = re.search(rf"^module {re.escape(name)}\s*\((.*?)\);", text, re.S | re.M)
+    return {word.strip().lstrip("\\") for word in header.group(1).split(",")} if header else set()
+
+
+def classify(args, tree, name, reports, out_path, title, kinds):
+    """Group the endpoints of some reports by start and end block, and list those of the given kinds."""
+    paths = instance_paths(args, tree, name)
+    worst = {}
+    for report in reports:
+        if os.path.exists(report):
+            for start, end, slack in parse_misses(report):
+                worst[(start, end)] = min(slack, worst.get((start, end), slack))
+    entries = []
+    for (start, end), slack in worst.items():
+        sides = []
+        for point in (start, end):
+            instance = point_instance(point)
+            sides.append("port" if instance is None else owner(paths, instance) or name)
+        if "port" in sides:
+            kind = "port"
+        elif sides[0] != sides[1]:
+            kind = "inter-unit"
         else:
-            netlist = os.path.join(args.out, "netlists", f"{name}_full.v")
-        out_dir = os.path.join(args.out, "timing", name)
-        os.makedirs(out_dir, exist_ok=True)
-        how = f" with the models of {', '.join(use)}" if use else ""
+            kind = "in-unit"
+        entries.append((slack, kind, sides[0], start, sides[1], end))
+    entries.sort()
+    groups = {}
+    for slack, kind, start_block, start, end_block, end in entries:
+        if kind not in kinds:
+            continue
+        key = (kind, start_block, end_block)
+        if key not in groups:
+            groups[key] = [0, slack, start, end]
+        groups[key][0] += 1
+    listed = [entry for entry in entries if entry[1] in kinds]
+    with open(out_path, "w") as handle:
+        handle.write(f"# {name}: {title}, {len(listed)} endpoints of kinds {', '.join(kinds)} "
+                     f"of {len(entries)} in all\n")
+        handle.write("# by start and end: kind, start block, end block, endpoints, worst slack, worst path\n")
+        for (kind, start_block, end_block), (count, slack, start, end) in sorted(groups.items(), key=lambda i: i[1][1]):
+            handle.write(f"#   {kind:10s} {start_block:28s} {end_block:28s} {count:6d} {slack:9.1f}  "
+                         f"{start} -> {end}\n")
+        for slack, kind, start_block, start, end_block, end in listed:
+            handle.write(f"{slack:10.1f}  {kind:10s}  {start_block:28s} {start}  ->  {end_block:28s} {end}\n")
+    return {"count": len(listed), "all": len(entries),
+            "groups": [[kind, start_block, end_block, count, slack, start, end]
+                       for (kind, start_block, end_block), (count, slack, start, end)
+                       in sorted(groups.items(), key=lambda i: i[1][1])]}
+
+
+class Levels:
+    """The timing, hold, model and buffering steps of every macro level, as scheduler tasks."""
+
+    def __init__(self, args, blocks, tree, top, scheduler):
+        self.args = args
+        self.blocks = blocks
+        self.tree = tree
+        self.scheduler = scheduler
+        self.table = load_models(args.models)
+        self.routers = router_levels(args.models)
+        self.models_dir = os.path.join(args.out, "models")
+        self.netlists = {}
+        self.near = args.near_share * clock_period(args.sdc)
+        self.levels = [name for name in post_order(tree, top, set()) if blocks[name]["kind"] == "macro"
+                       and (not args.levels or name in args.levels.split(","))]
+
+    def timing_use(self, name):
+        return [m for m in self.table.get(name, []) if m in descendants(self.tree, name, False, self.blocks)]
+
+    def repair_use(self, name):
+        """The macros that the level places, found through the units between."""
+        found = []
+        for child in self.tree[name]:
+            if self.blocks[child]["kind"] == "macro":
+                found.append(child)
+            else:
+                found.extend(self.repair_use(child))
+        return list(dict.fromkeys(found))
+
+    def buffered(self, name):
+        """A level with no cells of its own beside its blocks has nothing to buffer."""
+        return not (self.tree[name] and own_cells(self.args, name)["cells"] == 0
+                    and all(self.blocks[c]["kind"] == "macro" for c in self.tree[name]))
+
+    def netlist(self, name, use):
+        key = (name, tuple(use))
+        if key not in self.netlists:
+            if use:
+                tag = "timing" if list(use) == self.timing_use(name) else "repair"
+                self.netlists[key] = write_timing_netlist(
+                    self.args, self.tree, name, use, os.path.join(self.args.out, "netlists", f"{name}_{tag}.v"))
+            else:
+                self.netlists[key] = [os.path.join(self.args.out, "netlists", f"{name}_full.v")]
+        return self.netlists[key]
+
+    def cells(self, name, use):
+        total = own_cells(self.args, name)["cells"]
+        for child, count in child_counts(self.args, self.tree, name).items():
+            if child not in use:
+                total += count * self.cells(child, use)
+        return total
+
+    def model_libs(self, use, corner="slow"):
+        suffix = "" if corner == "slow" else "_fast"
+        return [os.path.join(self.models_dir, f"{m}{suffix}.lib") for m in use]
+
+    def tasks(self, steps):
+        """Every step of every level, with the model extractions they wait for."""
+        os.makedirs(self.models_dir, exist_ok=True)
+        tasks = {}
+
+        def model(name):
+            task_name = f"model:{name}"
+            if task_name not in tasks:
+                below = self.timing_use(name)
+                deps = [model(m) for m in below]
+                netlist = self.netlist(name, below)
+                size = self.cells(name, below) / 1e6
+                tasks[task_name] = Task(task_name, lambda: block_model(self, name, below, netlist),
+                                        self.scheduler.estimate(task_name, 0.5e9 + 4e9 * size), deps)
+            return task_name
+
+        for name in self.levels:
+            use = self.timing_use(name)
+            deps = [model(m) for m in use]
+            netlist = self.netlist(name, use)
+            size = self.cells(name, use) / 1e6
+            if "time" in steps:
+                per_cell = 5e9 if name in self.routers else 1.5e9
+                tasks[f"time:{name}"] = Task(f"time:{name}", lambda name=name, use=use, netlist=netlist:
+                                             time_level(self, name, use, netlist),
+                                             self.scheduler.estimate(f"time:{name}", 1e9 + per_cell * size), deps)
+            if "hold" in steps:
+                tasks[f"hold:{name}"] = Task(f"hold:{name}", lambda name=name, use=use, netlist=netlist:
+                                             hold_level(self, name, use, netlist),
+                                             self.scheduler.estimate(f"hold:{name}", 0.5e9 + 4e9 * size), deps)
+            if "repair" in steps and self.buffered(name):
+                fixed = self.repair_use(name)
+                fixed_netlist = self.netlist(name, fixed)
+                fixed_size = self.cells(name, fixed) / 1e6
+                tasks[f"repair:{name}"] = Task(
+                    f"repair:{name}", lambda name=name, fixed=fixed, netlist=fixed_netlist:
+                    repair_level(self, name, fixed, netlist),
+                    self.scheduler.estimate(f"repair:{name}", 2e9 + 15e9 * fixed_size), [model(m) for m in fixed])
+                tasks[f"retime:{name}"] = Task(
+                    f"retime:{name}", lambda name=name, fixed=fixed: retime_level(self, name, fixed),
+                    self.scheduler.estimate(f"retime:{name}", 1e9 + 1.5e9 * fixed_size), [f"repair:{name}"])
+            elif "repair" in steps:
+                log(f"{name}: holds no cells of its own besides its blocks, so nothing is buffered")
+        return list(tasks.values())
+
+
+def block_model(levels, name, below, netlist):
+    """Extract the timing models of a block at both corners from its whole netlist.
+
+    A block that is itself timed with the models of its own children is
+    modelled from the netlist with those models in place.
+    """
+    args = levels.args
+    lib, lib_fast = levels.model_libs([name])[0], levels.model_libs([name], "fast")[0]
+    below_libs, below_fast = levels.model_libs(below), levels.model_libs(below, "fast")
+    digest = hashlib.sha256()
+    for path in netlist + below_libs + below_fast + [os.path.join(TOOLS, "block_model.tcl")]:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    key = digest.hexdigest()
+    key_path = lib + ".key"
+    if all(os.path.exists(p) for p in (lib, lib_fast, key_path)) and open(key_path).read() == key:
+        log(f"{name}: its timing models are up to date")
+        return
+    env = dict(os.environ, MODEL_TOP=name, MODEL_NETLIST=" ".join(netlist), MODEL_SDC=args.model_sdc,
+               MODEL_LIB=lib + ".part", MODEL_LIB_FAST=lib_fast + ".part", MODEL_BELOW=" ".join(below_libs),
+               MODEL_BELOW_FAST=" ".join(below_fast))
+    how = f" with the models of {', '.join(below)}" if below else ""
+    log(f"{name}: extracting its timing models{how}")
+    start = time.time()
+    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(levels.models_dir, f"{name}.time"),
+                         "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                         os.path.join(TOOLS, "block_model.tcl")],
+                        os.path.join(levels.models_dir, f"{name}.log"), env, limit=args.mem_limit * 1e9)
+    if status != 0 or not os.path.exists(lib + ".part") or not os.path.exists(lib_fast + ".part"):
+        raise RuntimeError(f"the models of {name} failed, see {levels.models_dir}/{name}.log")
+    os.replace(lib + ".part", lib)
+    os.replace(lib_fast + ".part", lib_fast)
+    with open(key_path, "w") as handle:
+        handle.write(key)
+    peak = peak_memory_file(os.path.join(levels.models_dir, f"{name}.time"))
+    log(f"{name}: models written in {time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB")
+
+
+def clear(folder, names):
+    os.makedirs(folder, exist_ok=True)
+    for stale in names:
+        if os.path.exists(os.path.join(folder, stale)):
+            os.remove(os.path.join(folder, stale))
+
+
+def time_level(levels, name, use, netlist):
+    """Setup at the slow corner, with every endpoint that has less than the margin."""
+    args = levels.args
+    libs = levels.model_libs(use)
+    out_dir = os.path.join(args.out, "timing", name)
+    clear(out_dir, ("wns.rpt", "worst_path.rpt", "near.rpt", "near_inputs.rpt", "near_outputs.rpt",
+                    "power.rpt", "paths_missed.txt", "paths_near.txt", "setup.json"))
+    how = f" with the models of {', '.join(use)}" if use else ""
+    start = time.time()
+    if name in levels.routers:
+        log(f"{name}: timing the stitched netlist with the router's timer, without wires{how}")
+        env = dict(os.environ, ROUTER_TOP=name, ROUTER_NETLIST=" ".join(netlist), ROUTER_SDC=args.sdc,
+                   ROUTER_OUT=out_dir, ROUTER_MODELS=" ".join(libs), ROUTER_NEAR=f"{levels.near}")
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                             "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                             os.path.join(TOOLS, "time_block_router.tcl")],
+                            os.path.join(out_dir, "time.log"), env, limit=args.mem_limit * 1e9)
+    else:
         log(f"{name}: timing the stitched netlist{how}")
-        start = time.time()
-        for stale in ("wns.rpt", "worst_path.rpt", "misses.rpt", "power.rpt", "paths_missed.txt"):
-            if os.path.exists(os.path.join(out_dir, stale)):
-                os.remove(os.path.join(out_dir, stale))
-        if name in router_levels(args.models):
-            log(f"{name}: timed with the router's timer, without wires")
-            env = dict(os.environ, ROUTER_TOP=name, ROUTER_NETLIST=netlist, ROUTER_SDC=args.sdc,
-                       ROUTER_OUT=out_dir, ROUTER_MODELS=" ".join(libs))
-            status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
-                                 "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
-                                 os.path.join(TOOLS, "time_block_router.tcl")],
-                                os.path.join(out_dir, "time.log"), env, limit=args.mem_limit * 1e9)
-        else:
-            status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
-                                 "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, netlist, args.sdc,
-                                 out_dir, str(args.threads), " ".join(libs)],
-                                os.path.join(out_dir, "time.log"), limit=args.mem_limit * 1e9)
-        peak = peak_memory(out_dir)
-        if status != 0:
-            log(f"timing {name} FAILED after {time.time() - start:.0f} s (exit {status}), "
-                f"see {out_dir}/time.log")
-            results[name] = {"failed": True}
-            continue
-        paths = instance_paths(args, tree, name)
-        misses = parse_misses(os.path.join(out_dir, "misses.rpt"))
-        lines = []
-        groups = {}
-        crossing = 0
-        for start_point, end_point, slack in misses:
-            start_owner = owner(paths, start_point)
-            end_owner = owner(paths, end_point)
-            kind = "inter-unit" if start_owner != end_owner else "in-unit"
-            crossing += kind == "inter-unit"
-            key = (kind, paths[start_owner], paths[end_owner])
-            worst = groups.get(key, (0, 0.0, "", ""))
-            groups[key] = (worst[0] + 1, min(worst[1], slack),
-                           start_point if slack <= worst[1] else worst[2],
-                           end_point if slack <= worst[1] else worst[3])
-            lines.append(f"{slack:10.1f}  {kind:10s}  {paths[start_owner]:18s} {start_point}  ->  "
-                         f"{paths[end_owner]:18s} {end_point}")
-        with open(os.path.join(out_dir, "paths_missed.txt"), "w") as handle:
-            handle.write(f"# {name}: {len(misses)} missed endpoints, {crossing} between blocks{how}\n")
-            handle.write("# by start and end block: kind, start, end, endpoints, worst slack, worst path\n")
-            for key, (count, worst, start_point, end_point) in sorted(groups.items(), key=lambda i: i[1][1]):
-                handle.write(f"#   {key[0]:10s} {key[1]:18s} {key[2]:18s} {count:6d} {worst:9.1f}  "
-                             f"{start_point} -> {end_point}\n")
-            handle.write("\n".join(lines) + ("\n" if lines else ""))
-        results[name] = {"models": use, "peak": peak, "misses": len(misses), "inter_unit": crossing}
-        log(f"{name}: {len(misses)} missed endpoints, {crossing} between blocks, "
-            f"{time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB; see timing/{name}")
-    return results
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                             "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, " ".join(netlist), args.sdc,
+                             out_dir, str(args.threads), " ".join(libs), f"{levels.near}"],
+                            os.path.join(out_dir, "time.log"), limit=args.mem_limit * 1e9)
+    if status != 0 or read_timing_dir(out_dir) is None:
+        raise RuntimeError(f"timing {name} failed after {time.time() - start:.0f} s (exit {status}), "
+                           f"see {out_dir}/time.log")
+    reports = [os.path.join(out_dir, f) for f in ("near.rpt", "near_inputs.rpt", "near_outputs.rpt")]
+    near = classify(args, levels.tree, name, reports, os.path.join(out_dir, "paths_near.txt"),
+                    f"setup at the slow corner with less than {levels.near:.1f} ps", ("inter-unit", "port"))
+    missed = classify(args, levels.tree, name, [os.path.join(out_dir, "near.rpt")],
+                      os.path.join(out_dir, "paths_all_near.txt"),
+                      f"setup at the slow corner with less than {levels.near:.1f} ps",
+                      ("inter-unit", "port", "in-unit"))
+    with open(os.path.join(out_dir, "setup.json"), "w") as handle:
+        json.dump({"near": near, "all_near": missed["all"], "margin": levels.near}, handle, indent=1)
+    peak = peak_memory(out_dir)
+    timing = read_timing_dir(out_dir)
+    log(f"{name}: setup slack {timing[0]:.1f} ps, {near['count']} endpoints between blocks or at ports and "
+        f"{missed['all']} in all with less than {levels.near:.1f} ps, {time.time() - start:.0f} s, "
+        f"peak {peak / 1e9:.2f} GB; see timing/{name}")
+
+
+def hold_level(levels, name, use, netlist):
+    """Hold at the fast corner on the stitched netlist, with every endpoint that misses."""
+    args = levels.args
+    libs = levels.model_libs(use, "fast")
+    out_dir = os.path.join(args.out, "timing", name, "hold")
+    clear(out_dir, ("hold_wns.rpt", "hold_path.rpt", "hold_misses.rpt", "paths_hold.txt", "hold.json"))
+    how = f" with the fast models of {', '.join(use)}" if use else ""
+    log(f"{name}: timing hold at the fast corner{how}")
+    start = time.time()
+    env = dict(os.environ, HOLD_TOP=name, HOLD_NETLIST=" ".join(netlist), HOLD_SDC=args.sdc,
+               HOLD_OUT=out_dir, HOLD_MODELS=" ".join(libs))
+    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                         "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                         os.path.join(TOOLS, "hold_block.tcl")],
+                        os.path.join(out_dir, "hold.log"), env, limit=args.mem_limit * 1e9)
+    figures = read_hold(out_dir)
+    if status != 0 or figures is None:
+        raise RuntimeError(f"hold timing of {name} failed after {time.time() - start:.0f} s (exit {status}), "
+                           f"see {out_dir}/hold.log")
+    missed = classify(args, levels.tree, name, [os.path.join(out_dir, "hold_misses.rpt")],
+                      os.path.join(out_dir, "paths_hold.txt"), "hold at the fast corner below 0 ps",
+                      ("inter-unit", "port", "in-unit"))
+    with open(os.path.join(out_dir, "hold.json"), "w") as handle:
+        json.dump(missed, handle, indent=1)
+    peak = peak_memory(out_dir)
+    log(f"{name}: hold slack {figures[0]:.1f} ps, {missed['all']} endpoints miss hold, "
+        f"{time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB")
+
+
+def read_hold(folder):
+    slack, start, end = None, "", ""
+    try:
+        for line in open(os.path.join(folder, "hold_wns.rpt")):
+            if line.startswith("worst slack"):
+                slack = float(line.split()[2])
+        for line in open(os.path.join(folder, "hold_path.rpt")):
+            match = re.match(r"^Endpoint (\S+),", line)
+            if match:
+                end = match.group(1)
+            match = re.match(r"^Startpoint (\S+),", line)
+            if match:
+                start = match.group(1)
+    except (OSError, ValueError, IndexError):
+        return None
+    if slack is None:
+        return None
+    return slack, start, end
+
+
+def repair_level(levels, name, fixed, netlist):
+    """Buffer a macro at its own level in the router, with its child macros as models."""
+    args = levels.args
+    libs = levels.model_libs(fixed)
+    lefs = [model_lef(lib, lib[:-4] + ".lef") for lib in libs]
+    out_dir = os.path.join(args.out, "timing", name, "repair")
+    if os.path.exists(out_dir):
+        shutil.rmtree(out_dir)
+    os.makedirs(out_dir)
+    how = f" with the models of {', '.join(fixed)}" if fixed else ""
+    log(f"{name}: buffering and timing the stitched netlist in the router{how}")
+    start = time.time()
+    env = dict(os.environ, REPAIR_TOP=name, REPAIR_NETLIST=" ".join(netlist), REPAIR_SDC=args.sdc,
+               REPAIR_OUT=out_dir, REPAIR_MODELS=" ".join(libs), REPAIR_LEFS=" ".join(lefs))
+    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                         "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                         os.path.join(TOOLS, "repair_block.tcl")],
+                        os.path.join(out_dir, "repair.log"), env, limit=args.mem_limit * 1e9)
+    figures = router_figures(out_dir)
+    if status != 0 or len(figures) != 2:
+        raise RuntimeError(f"buffering {name} failed after {time.time() - start:.0f} s (exit {status}), "
+                           f"see {out_dir}/repair.log")
+    log(f"{name}: router slack {figures['before']:.1f} ps as stitched, {figures['after']:.1f} ps "
+        f"after buffering, {time.time() - start:.0f} s, peak {peak_memory(out_dir) / 1e9:.2f} GB")
+
+
+def router_figures(out_dir):
+    figures = {}
+    for when in ("before", "after"):
+        try:
+            for line in open(os.path.join(out_dir, f"{when}_wns.rpt")):
+                if line.startswith("worst slack"):
+                    figures[when] = float(line.split()[-1])
+        except (OSError, ValueError):
+            pass
+    return figures
+
+
+def retime_level(levels, name, fixed):
+    """Time the buffered netlist again with the wires by fan-out of the stitched timing."""
+    args = levels.args
+    libs = levels.model_libs(fixed)
+    out_dir = os.path.join(args.out, "timing", name, "repair")
+    retime = os.path.join(out_dir, "synthesis")
+    if os.path.exists(retime):
+        shutil.rmtree(retime)
+    os.makedirs(retime)
+    start = time.time()
+    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(retime, "time.txt"),
+                         "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name,
+                         os.path.join(out_dir, "repaired.v"), args.sdc, retime, str(args.threads),
+                         " ".join(libs), f"{levels.near}"],
+                        os.path.join(retime, "time.log"), limit=args.mem_limit * 1e9)
+    timing = read_timing_dir(retime)
+    if status != 0 or timing is None or timing[0] is None:
+        raise RuntimeError(f"timing the buffered {name} failed (exit {status}), see {retime}/time.log")
+    figures = router_figures(out_dir)
+    how = f" with the models of {', '.join(fixed)}" if fixed else ""
+    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+        handle.write(f"{name}{how}\n"
+                     f"router, no wires: {figures['before']:.1f} ps as stitched, "
+                     f"{figures['after']:.1f} ps after buffering\n"
+                     f"synthesis, wires by fan-out: {timing[0]:.1f} ps after buffering, "
+                     f"{timing[1]} -> {timing[2]}\n")
+    log(f"{name}: {timing[0]:.1f} ps after buffering with wires by fan-out, {time.time() - start:.0f} s")
 
 
 def model_lef(lib, lef):
@@ -605,87 +1042,6 @@ def model_lef(lib, lef):
     with open(lef, "w") as handle:
         handle.write("\n".join(lines))
     return lef
-
-
-def repair_blocks(args, blocks, tree, top):
-    """Time each macro with the router before and after buffering its own nets.
-
-    The macros below a level are placed in it as hard blocks, so each level
-    is buffered with their models and the nets inside them are left to the
-    level below.
-    """
-    models_dir = os.path.join(args.out, "models")
-    results = {}
-    for name in post_order(tree, top, set()):
-        if blocks[name]["kind"] != "macro":
-            continue
-        if args.levels and name not in args.levels.split(","):
-            continue
-        use = [child for child in tree[name] if blocks[child]["kind"] == "macro"]
-        if use and own_cells(args, name)["cells"] == 0 and all(blocks[c]["kind"] == "macro" for c in tree[name]):
-            log(f"{name}: holds no cells of its own besides its blocks, so nothing is buffered")
-            continue
-        libs = build_models(args, blocks, tree, use, models_dir)
-        lefs = [model_lef(lib, lib[:-4] + ".lef") for lib in libs]
-        if use:
-            netlist = write_timing_netlist(args, tree, name, use,
-                                           os.path.join(args.out, "netlists", f"{name}_timing.v"))
-        else:
-            netlist = [os.path.join(args.out, "netlists", f"{name}_full.v")]
-        out_dir = os.path.join(args.out, "timing", name, "repair")
-        if os.path.exists(out_dir):
-            shutil.rmtree(out_dir)
-        os.makedirs(out_dir)
-        how = f" with the models of {', '.join(use)}" if use else ""
-        log(f"{name}: buffering and timing the stitched netlist in the router{how}")
-        start = time.time()
-        env = dict(os.environ, REPAIR_TOP=name, REPAIR_NETLIST=" ".join(netlist), REPAIR_SDC=args.sdc,
-                   REPAIR_OUT=out_dir, REPAIR_MODELS=" ".join(libs), REPAIR_LEFS=" ".join(lefs))
-        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
-                             "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
-                             os.path.join(TOOLS, "repair_block.tcl")],
-                            os.path.join(out_dir, "repair.log"), env, limit=args.mem_limit * 1e9)
-        peak = peak_memory(out_dir)
-        figures = {}
-        for when in ("before", "after"):
-            try:
-                for line in open(os.path.join(out_dir, f"{when}_wns.rpt")):
-                    if line.startswith("worst slack"):
-                        figures[when] = float(line.split()[-1])
-            except (OSError, ValueError):
-                pass
-        if status != 0 or len(figures) != 2:
-            log(f"buffering {name} FAILED after {time.time() - start:.0f} s (exit {status}), "
-                f"see {out_dir}/repair.log")
-            results[name] = {"failed": True}
-            continue
-        log(f"{name}: router slack {figures['before']:.1f} ps as stitched, {figures['after']:.1f} ps "
-            f"after buffering, {time.time() - start:.0f} s, peak {peak / 1e9:.2f} GB")
-
-        # Time the buffered netlist again with the wires by fan-out of the stitched timing
-        retime = os.path.join(out_dir, "synthesis")
-        os.makedirs(retime)
-        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(retime, "time.txt"),
-                             "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name,
-                             os.path.join(out_dir, "repaired.v"), args.sdc, retime, str(args.threads),
-                             " ".join(libs)],
-                            os.path.join(retime, "time.log"), limit=args.mem_limit * 1e9)
-        timing = read_timing_dir(retime)
-        if status != 0 or timing is None or timing[0] is None:
-            log(f"timing the buffered {name} FAILED (exit {status}), see {retime}/time.log")
-            results[name] = {"failed": True}
-            continue
-        figures["retimed"] = timing[0]
-        with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
-            handle.write(f"{name}{how}\n"
-                         f"router, no wires: {figures['before']:.1f} ps as stitched, "
-                         f"{figures['after']:.1f} ps after buffering\n"
-                         f"synthesis, wires by fan-out: {timing[0]:.1f} ps after buffering, "
-                         f"{timing[1]} -> {timing[2]}\n")
-        results[name] = figures
-        log(f"{name}: {timing[0]:.1f} ps after buffering with wires by fan-out, "
-            f"{time.time() - start:.0f} s in all")
-    return results
 
 
 def equivalence(args, blocks, tree, top):
@@ -739,7 +1095,7 @@ def equivalence(args, blocks, tree, top):
                       "clock: ['clk']\n"
                       "hints: ['in/stages']\n"
                       f"budget_wall_s: {args.equiv_wall}\n"
-                      f"threads: {args.threads}\n")
+                      f"threads: {args.equiv_threads}\n")
         log(f"{name}: proving the netlist against the RTL")
         start = time.time()
         status = subprocess.call(["/usr/bin/time", "-v", "-o", "time.txt", "eqcheck", "--config", "job.yaml"],
@@ -839,15 +1195,16 @@ def read_power(args, name):
 
 
 def summary(args, blocks, tree, top):
-    """One table of every level, and the area of every unit."""
+    """One table of every level, the paths near the clock, and the area of every unit."""
     memo = {}
     models = load_models(args.models)
-    lines = ["Level table (slow corner, syn/dfc_top.sdc)", ""]
+    lines = [f"Level table (setup at the slow corner, hold at the fast corner, {args.sdc})", ""]
     lines.append(f"{'level':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} "
-                 f"{'slack ps':>9s} {'buffered':>9s}  worst path")
+                 f"{'setup ps':>9s} {'buffered':>9s} {'hold ps':>8s} {'near':>5s}  worst setup path; worst hold path")
     status = True
+    near_lines = []
     for name in post_order(tree, top, set()):
-        if blocks[name]["kind"] != "macro":
+        if blocks[name]["kind"] != "macro" or (args.levels and name not in args.levels.split(",")):
             continue
         total = total_cells(args, tree, name, memo)
         timing = read_timing(args, name)
@@ -857,22 +1214,55 @@ def summary(args, blocks, tree, top):
         else:
             slack_text = f"{timing[0]:.1f}"
             path = f"{timing[1]} -> {timing[2]}"
+            if timing[0] < 0:
+                status = False
         used = [m for m in models.get(name, []) if m in descendants(tree, name, False, blocks)]
         if used:
-            path += f" (timed with the models of {', '.join(used)})"
+            path += f" (with the models of {', '.join(used)})"
 
         # Take the slack after buffering, where the level has cells of its own to buffer
         buffered = read_timing_dir(os.path.join(args.out, "timing", name, "repair", "synthesis"))
         if buffered is not None and buffered[0] is not None:
             buffered_text = f"{buffered[0]:.1f}"
             path += f"; buffered: {buffered[1]} -> {buffered[2]}"
+            if buffered[0] < 0:
+                status = False
         elif own_cells(args, name)["cells"] == 0:
             buffered_text = "none"
         else:
             buffered_text = "missing"
             status = False
+
+        # Hold at the fast corner on the stitched netlist
+        hold = read_hold(os.path.join(args.out, "timing", name, "hold"))
+        if hold is None:
+            hold_text, path = "missing", path + "; hold report missing"
+            status = False
+        else:
+            hold_text = f"{hold[0]:.1f}"
+            path += f"; hold: {hold[1]} -> {hold[2]}"
+            if hold[0] < 0:
+                status = False
+
+        # Paths between blocks or at ports with less than the margin
+        try:
+            with open(os.path.join(args.out, "timing", name, "setup.json")) as handle:
+                near = json.load(handle)
+            near_text = f"{near['near']['count']}"
+            near_lines.append(f"{name}: {near['near']['count']} endpoints between blocks or at ports with less "
+                              f"than {near['margin']:.1f} ps ({near['all_near']} in all), "
+                              f"timing/{name}/paths_near.txt")
+            for kind, start_block, end_block, count, slack, start, end in near["near"]["groups"]:
+                near_lines.append(f"  {kind:10s} {start_block:28s} {end_block:28s} {count:6d} {slack:9.1f}  "
+                                  f"{start} -> {end}")
+        except (OSError, ValueError, KeyError):
+            near_text = "missing"
+            status = False
         lines.append(f"{name:18s} {total['cells']:10d} {total['flops']:9d} {total['macros']:7d} "
-                     f"{total['area']:11.1f} {slack_text:>9s} {buffered_text:>9s}  {path}")
+                     f"{total['area']:11.1f} {slack_text:>9s} {buffered_text:>9s} {hold_text:>8s} "
+                     f"{near_text:>5s}  {path}")
+    lines += ["", "Paths between blocks or at ports near the clock, by start and end block "
+              "(kind, start, end, endpoints, worst slack, worst path)", ""] + near_lines
     lines += ["", "Unit table (each block once, without its child blocks)", ""]
     lines.append(f"{'unit':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} {'synth slack':>11s}")
     for name in post_order(tree, top, set()):
@@ -964,13 +1354,19 @@ def main():
     parser.add_argument("--model-sdc", default="syn/block_model.sdc")
     parser.add_argument("--top", default="dfc_top", help="block to start from")
     parser.add_argument("--memory-block", default="dfc_wcam_segment", help="block whose share of the area is given")
-    parser.add_argument("--steps", default="synth,time", help="synth, time, repair, table, equiv")
+    parser.add_argument("--steps", default="synth,time", help="synth, time, hold, repair, table, equiv")
     parser.add_argument("--reuse", action="store_true", help="use every netlist at hand without checking its sources")
-    parser.add_argument("--mem-limit", type=float, default=8.0, help="GB for one synthesis or timing run")
+    parser.add_argument("--mem-limit", type=float, default=20.0,
+                        help="GB for one step, and for all the steps that run side by side")
+    parser.add_argument("--mem-reserve", type=float, default=1.5,
+                        help="GB that the machine keeps free for others; the largest step is stopped below it")
+    parser.add_argument("--near-share", type=float, default=0.1,
+                        help="share of the clock period below which a path is listed as near")
     parser.add_argument("--levels", default="", help="time only these macros, by name")
     parser.add_argument("--equiv-only", default="", help="prove only these blocks")
     parser.add_argument("--equiv-skip", default="", help="leave these blocks to another run")
     parser.add_argument("--equiv-wall", type=int, default=1800, help="seconds for one proof")
+    parser.add_argument("--equiv-threads", type=int, default=4, help="threads of one proof")
     args = parser.parse_args()
     steps = args.steps.split(",")
     blocks = load_blocks(args.blocks)
@@ -978,6 +1374,8 @@ def main():
     if args.top not in blocks:
         sys.exit(f"synth-block: {args.top} is not in {args.blocks}")
     sources = read_sources(args.file_list)
+    SETTINGS["reserve"] = args.mem_reserve * 1e9
+    scheduler = Scheduler(args)
     tree_path = os.path.join(args.out, "tree.json")
     if args.reuse and "synth" not in steps and os.path.exists(tree_path):
         with open(tree_path) as handle:
@@ -986,16 +1384,20 @@ def main():
         tree = {name: children for name, children in tree.items() if name in below}
         log(f"{len(tree)} blocks under {args.top} taken as stitched before")
     else:
-        tree = walk(args, blocks, args.top, sources)
+        start = time.time()
+        tree = walk(args, blocks, args.top, sources, scheduler)
         stitch(args, blocks, tree)
-        log(f"{len(tree)} blocks under {args.top} synthesized and stitched in {args.out}")
+        log(f"{len(tree)} blocks under {args.top} synthesized and stitched in {args.out}, "
+            f"{time.time() - start:.0f} s")
     ok = True
-    if "time" in steps:
-        timed = time_blocks(args, blocks, tree, args.top)
-        ok = not any(result.get("failed") for result in timed.values())
-    if "repair" in steps:
-        repaired = repair_blocks(args, blocks, tree, args.top)
-        ok = not any(result.get("failed") for result in repaired.values()) and ok
+    level_steps = [step for step in ("time", "hold", "repair") if step in steps]
+    if level_steps:
+        start = time.time()
+        levels = Levels(args, blocks, tree, args.top, scheduler)
+        failed = scheduler.run(levels.tasks(level_steps))
+        log(f"{', '.join(level_steps)} of {len(levels.levels)} levels took {time.time() - start:.0f} s"
+            + (f", failed: {' '.join(sorted(failed))}" if failed else ""))
+        ok = not failed
     if "table" in steps:
         ok = summary(args, blocks, tree, args.top) and ok
     if "equiv" in steps:

@@ -5,6 +5,7 @@ set netlist $::env(ROUTER_NETLIST)
 set sdc $::env(ROUTER_SDC)
 set out_dir $::env(ROUTER_OUT)
 set models [string trim $::env(ROUTER_MODELS)]
+set near $::env(ROUTER_NEAR)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Read the slow-corner cells, macros last, then the block models
@@ -42,13 +43,20 @@ foreach path [find_timing_paths -path_delay max -group_path_count 1] {
 close $handle
 report_checks -group_path_count 1 -fields {fanout capacitance slew} >> $out_dir/worst_path.rpt
 
-# List every missed endpoint with the start of its worst path
-set handle [open $out_dir/misses.rpt w]
-foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -slack_max 0] {
-  set end [get_full_name [get_property $path endpoint]]
-  set start [get_full_name [get_property $path startpoint]]
-  puts $handle "Endpoint $end, slack [format %.4f [get_property $path slack]], from $start"
+# List every endpoint with less than the margin, and the port paths apart
+proc write_paths {file paths} {
+  set handle [open $file w]
+  foreach path $paths {
+    set end [get_full_name [get_property $path endpoint]]
+    set start [get_full_name [get_property $path startpoint]]
+    puts $handle "Endpoint $end, slack [format %.4f [get_property $path slack]], from $start"
+  }
+  close $handle
 }
-close $handle
+write_paths $out_dir/near.rpt [find_timing_paths -path_delay max -group_path_count 10000000 -slack_max $near]
+write_paths $out_dir/near_inputs.rpt \
+  [find_timing_paths -path_delay max -from [all_inputs] -group_path_count 10000000 -slack_max $near]
+write_paths $out_dir/near_outputs.rpt \
+  [find_timing_paths -path_delay max -to [all_outputs] -group_path_count 10000000 -slack_max $near]
 
 puts "time_block_router: worst slack [worst_slack -max], reports in $out_dir"

@@ -27,12 +27,12 @@ elab:
 	$(SYNTH) lint --top $(TOP) $(ELAB_FLAGS) -f $(TOP_F)
 	@echo "elab: $(TOP) passed"
 
-# Synthesize TOP at the slow corner and report its worst paths
-SYNTH_DIR ?= $(BUILD)/synth
+# Synthesize one module flat at the slow corner, such as a level of the layout
+SYNTH_DIR ?= $(BUILD)/synth-unit
 
-synth:
-	@test -f $(TOP_F) || { echo "synth: $(TOP_F) is missing"; exit 1; }
-	@test -f $(SDC) || { echo "synth: $(SDC) is missing"; exit 1; }
+synth-unit:
+	@test -f $(TOP_F) || { echo "synth-unit: $(TOP_F) is missing"; exit 1; }
+	@test -f $(SDC) || { echo "synth-unit: $(SDC) is missing"; exit 1; }
 	tools/synth.sh $(TOP) $(TOP_F) $(SDC) $(SYNTH_DIR) $(JOBS)
 
 # Print the tool versions
@@ -61,19 +61,26 @@ pnr:
 # Hierarchical synthesis
 #
 # Every block of syn/blocks.txt is synthesized once with its child blocks as
-# black boxes, then the netlists are stitched and timed level by level.
-SYNTH_BLOCK_DIR ?= $(BUILD)/synth-block
-SYNTH_THREADS ?= 4
-SYNTH_JOBS ?= 2
+# black boxes, then the netlists are stitched, timed, buffered and timed for
+# hold level by level. Steps run side by side while their memory fits in
+# SYNTH_MEM_LIMIT (GB), which is what one step may use on a 24 GB machine.
+SYNTH_BLOCK_DIR ?= $(BUILD)/synth
+SYNTH_THREADS ?= 2
+SYNTH_JOBS ?= 4
+SYNTH_MEM_LIMIT ?= 20
 SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS) \
-	--jobs $(SYNTH_JOBS)
+	--jobs $(SYNTH_JOBS) --mem-limit $(SYNTH_MEM_LIMIT)
 
-synth-block:
-	$(SYNTH_BLOCK) --steps synth,time,repair,table
+synth:
+	$(SYNTH_BLOCK) --steps synth,time,hold,repair,table
 
-# Prove every block's netlist against its RTL
+# Prove every block's netlist against its RTL, one proof at a time. The
+# budget is wall time for one proof, with room for a loaded machine.
+EQUIV_WALL ?= 7200
+EQUIV_THREADS ?= 4
+
 equiv:
-	$(SYNTH_BLOCK) --steps synth,equiv
+	$(SYNTH_BLOCK) --steps synth,equiv --equiv-wall $(EQUIV_WALL) --equiv-threads $(EQUIV_THREADS)
 
 # Unit tests on the netlists of their units, from unknown values
 GATE_SIM_DIR ?= $(BUILD)/gate-sim
@@ -84,5 +91,6 @@ gate-sim:
 	$(PYTHON) tools/gate_sim.py --out $(GATE_SIM_DIR) \
 	  --drop dv/checkers/dfc_ram_checker.sv \
 	  --rebind dv/checkers/dfc_cntmtr_checker.sv=dv/gate/dfc_cntmtr_gate_bind.sv \
+	  --rebind dv/checkers/dfc_parser_checker.sv=dv/gate/dfc_parser_gate_bind.sv \
 	  --test cntmtr:$(SYNTH_BLOCK_DIR)/units/dfc_cntmtr_rx/net.v:dfc_cntmtr:rtl/core/dfc_cntmtr.v:DIRECTION=0 \
 	  --test parser:$(SYNTH_BLOCK_DIR)/units/dfc_parser/net.v:dfc_parser:rtl/core/dfc_parser.v
