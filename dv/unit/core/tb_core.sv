@@ -795,14 +795,37 @@ module tb_core;
     join
   endtask
 
-  // One-cycle reset while headers of both ports are in the pipeline
-  task automatic short_reset_phase(int delay);
+  // True when a receive result is due exactly LEAD cycles after this one
+  function automatic bit result_due_in(int lead);
+    foreach (expected[0][i]) begin
+      if (expected[0][i].due == cycle + lead) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One-cycle reset while headers of both ports are in the pipeline. With
+  // LEAD above 0 the reset waits for a cycle whose header is LEAD cycles from
+  // its result, so that header sits at the end of the post section when the
+  // units behind the ports are still in reset.
+  task automatic short_reset_phase(int delay, int lead = 0);
     fork
       tap_traffic(0, 0, 16);
       tap_traffic(0, 1, 16);
       tap_traffic(1, 0, 4);
       begin
+        int waited;
         repeat (delay) @(negedge clk);
+        waited = 0;
+        while (lead > 0 && !result_due_in(
+            lead
+        ) && waited < SETTLE_CYCLES * 4) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (lead > 0 && !result_due_in(lead)) begin
+          failures++;
+          $error("rx: no result due %0d cycles ahead to place the reset before", lead);
+        end
         $display("rx: one-cycle reset at cycle %0d, %0d results due", cycle, expected[0].size());
         rst[0] = 1'b1;
         @(negedge clk);
@@ -1000,6 +1023,10 @@ module tb_core;
     $display("one-cycle receive reset in mid-traffic");
     for (int phase = 0; phase < 4; phase++) begin
       short_reset_phase(LATENCY[0] / 2 + 20 + 5 * phase);
+      drain();
+    end
+    for (int lead = 1; lead <= `DFC_RST_TAIL + 2; lead++) begin
+      short_reset_phase(LATENCY[0] / 2, lead);
       drain();
     end
     expect_reg(0, REG_STASH_STAGE, 32'd0, "STASH_STAGE after reset");
