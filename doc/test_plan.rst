@@ -53,8 +53,10 @@ core        Both instances at the top level against a model of the taps,
             registers, port settings with strobes, queue overflow and the
             interrupt, frames stamped T and T - 3 around a timed commit, a
             commit with the time bus held at T, partly kept beats inside and
-            past the window, and a receive reset of five cycles and of one
-            cycle in mid-traffic. The verdict includes every bound checker.
+            past the window, and receive resets in mid-traffic, one of five
+            cycles and eight of one cycle, four of them placed one to four
+            cycles before a result is due. The verdict includes every bound
+            checker.
 ==========  ==================================================================
 
 Each unit folder in ``dv/unit/`` holds ``files.f``, the testbench
