@@ -71,6 +71,12 @@ module dfc_exact_checker #(
 
   int unsigned failures = 0;
 
+  // A unit is in reset while the port reset or its own copy is high, and the
+  // copy holds no known value before the first edge
+  logic in_reset;
+
+  assign in_reset = rst_port || rst;
+
   // Count a failure here and in the shared package
   function automatic void fail();
     failures++;
@@ -130,7 +136,7 @@ module dfc_exact_checker #(
 
   // Pipeline markers
   marker_exclusive :
-  assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
+  assert property (@(posedge clk) disable iff (in_reset) !(lookup && upd))
   else begin
     fail();
     $error("%m: lookup and update marker together");
@@ -139,7 +145,7 @@ module dfc_exact_checker #(
   // Two update slots of the frame are half a frame apart, and the unit
   // relies on a gap of at least its latency for its latches.
   marker_spacing :
-  assert property (@(posedge clk) disable iff (rst) upd |=> !upd [* (LAT - 1)])
+  assert property (@(posedge clk) disable iff (in_reset) upd |=> !upd [* (LAT - 1)])
   else begin
     fail();
     $error("%m: update markers closer than %0d cycles", LAT);
@@ -154,7 +160,7 @@ module dfc_exact_checker #(
   end
 
   request_held :
-  assert property (@(posedge clk) disable iff (rst) addressed && !upd_ready |=>
+  assert property (@(posedge clk) disable iff (in_reset) addressed && !upd_ready |=>
       upd_valid && $stable(
       {upd_target, upd_stage, upd_op, upd_addr, upd_vis_we, upd_vis_val, upd_data}
   ))
@@ -202,14 +208,16 @@ module dfc_exact_checker #(
 
   // Responses
   response_due :
-  assert property (@(posedge clk) disable iff (rst) transfer && reads |-> ##LAT upd_rsp_valid)
+  assert property (@(posedge clk) disable iff (in_reset) transfer && reads |-> ##LAT upd_rsp_valid)
   else begin
     fail();
     $error("%m: read op without a response %0d cycles later", LAT);
   end
 
   response_asked :
-  assert property (@(posedge clk) disable iff (rst) upd_rsp_valid |-> $past(transfer && reads, LAT))
+  assert property (@(posedge clk) disable iff (in_reset) upd_rsp_valid |-> $past(
+      transfer && reads, LAT
+  ))
   else begin
     fail();
     $error("%m: response without a read op %0d cycles earlier", LAT);
@@ -224,7 +232,7 @@ module dfc_exact_checker #(
 
   // Places named by the engine
   bucket_in_range :
-  assert property (@(posedge clk) disable iff (rst) transfer && (upd_op == `DFC_UOP_EX_READ ||
+  assert property (@(posedge clk) disable iff (in_reset) transfer && (upd_op == `DFC_UOP_EX_READ ||
       upd_op == `DFC_UOP_EX_WRITE || upd_op == `DFC_UOP_EX_VIS) |->
       upd_addr[ADDR_BUCKET+:BUCKET_FIELD_W] < EX_BUCKETS)
   else begin
@@ -250,7 +258,7 @@ module dfc_exact_checker #(
   end
 
   write_names_latched_bucket :
-  assert property (@(posedge clk) disable iff (rst) transfer && upd_op == `DFC_UOP_EX_WRITE |->
+  assert property (@(posedge clk) disable iff (in_reset) transfer && upd_op == `DFC_UOP_EX_WRITE |->
       latched[upd_addr[ADDR_TABLE]] &&
       latched_bucket[upd_addr[ADDR_TABLE]] == upd_addr[ADDR_BUCKET+:INDEX_W])
   else begin
@@ -294,14 +302,14 @@ module dfc_exact_checker #(
   end
 
   one_hit_or_equal_ways :
-  assert property (@(posedge clk) disable iff (rst) !way_conflict)
+  assert property (@(posedge clk) disable iff (in_reset) !way_conflict)
   else begin
     fail();
     $error("%m: hits with different actions, ways %b stash %b", way_match, stash_hit);
   end
 
   one_hit_or_equal_stash :
-  assert property (@(posedge clk) disable iff (rst) !stash_conflict)
+  assert property (@(posedge clk) disable iff (in_reset) !stash_conflict)
   else begin
     fail();
     $error("%m: stash hits with different actions %b", stash_match);
@@ -375,14 +383,14 @@ module dfc_exact_checker #(
 
   // Hit select
   hit_is_visible_match :
-  assert property (@(posedge clk) disable iff (rst) ex_hit == (|visible_match_reg[5]))
+  assert property (@(posedge clk) disable iff (in_reset) ex_hit == (|visible_match_reg[5]))
   else begin
     fail();
     $error("%m: hit %b, but visible matches %b", ex_hit, visible_match_reg[5]);
   end
 
   action_of_first_visible_match :
-  assert property (@(posedge clk) disable iff (rst) ex_hit |-> ex_action == first_action)
+  assert property (@(posedge clk) disable iff (in_reset) ex_hit |-> ex_action == first_action)
   else begin
     fail();
     $error("%m: action %h is not the action %h of the first visible match", ex_action,
@@ -390,7 +398,7 @@ module dfc_exact_checker #(
   end
 
   duplicate_gives_its_action :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (in_reset)
       (|visible_match_reg[5]) && actions_equal |-> ex_action == first_action)
   else begin
     fail();
@@ -399,7 +407,7 @@ module dfc_exact_checker #(
 
   // Outputs
   hit_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
       ex_hit
   ) && !$isunknown(
       upd_ready
@@ -412,14 +420,14 @@ module dfc_exact_checker #(
   end
 
   action_known :
-  assert property (@(posedge clk) disable iff (rst) ex_hit |-> !$isunknown(ex_action))
+  assert property (@(posedge clk) disable iff (in_reset) ex_hit |-> !$isunknown(ex_action))
   else begin
     fail();
     $error("%m: unknown action on a hit");
   end
 
   stash_count_range :
-  assert property (@(posedge clk) disable iff (rst) stash_count <= STASH)
+  assert property (@(posedge clk) disable iff (in_reset) stash_count <= STASH)
   else begin
     fail();
     $error("%m: stash count %0d", stash_count);

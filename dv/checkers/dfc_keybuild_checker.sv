@@ -24,12 +24,18 @@ module dfc_keybuild_checker #(
   localparam int UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
   localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
-  int failures = 0;
+  int   failures = 0;
+
+  // A unit is in reset while the port reset or its own copy is high, and the
+  // copy holds no known value before the first edge
+  logic in_reset;
+
+  assign in_reset = rst_port || rst;
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  default disable iff (in_reset);
 
   // Count a failure here and in the shared package
   function automatic void fail();

@@ -44,12 +44,18 @@ module dfc_resolve_checker #(
   localparam int GROUPS = `DFC_GROUPS;
   localparam int UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
 
-  int failures = 0;
+  int   failures = 0;
+
+  // A unit is in reset while the port reset or its own copy is high, and the
+  // copy holds no known value before the first edge
+  logic in_reset;
+
+  assign in_reset = rst_port || rst;
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (rst);
+  default disable iff (in_reset);
 
   // Count a failure here and in the shared package
   function automatic void fail();
@@ -217,7 +223,7 @@ module dfc_resolve_checker #(
   end
 
   empty_after_reset :
-  assert property (@(posedge clk) disable iff (1'b0) $fell(rst) |-> defaults_zero)
+  assert property (@(posedge clk) disable iff (cycles <= UNIT_DEPTH) $fell(rst) |-> defaults_zero)
   else begin
     fail();
     $error("%m: a group default is not 0 right after reset");

@@ -61,7 +61,13 @@ module dfc_wcam_checker #(
   localparam UNIT_DEPTH = `DFC_RST_UNIT_DEPTH;
   localparam GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
 
-  int failures = 0;
+  int   failures = 0;
+
+  // A unit is in reset while the port reset or its own copy is high, and the
+  // copy holds no known value before the first edge
+  logic in_reset;
+
+  assign in_reset = rst_port || rst;
 
   // Count a failure here and in the shared package
   function automatic void fail();
@@ -144,21 +150,21 @@ module dfc_wcam_checker #(
 
   // Handshake
   a_ready_when_addressed :
-  assert property (@(posedge clk) disable iff (rst) upd_ready == addressed)
+  assert property (@(posedge clk) disable iff (in_reset) upd_ready == addressed)
   else begin
     fail();
     $error("wcam: upd_ready %0b does not follow the addressed request", upd_ready);
   end
 
   a_no_lookup_in_update_slot :
-  assert property (@(posedge clk) disable iff (rst) !(lookup && upd))
+  assert property (@(posedge clk) disable iff (in_reset) !(lookup && upd))
   else begin
     fail();
     $error("wcam: lookup and upd marker in the same cycle");
   end
 
   a_early_marker :
-  assert property (@(posedge clk) disable iff (rst) upd_early |=> upd)
+  assert property (@(posedge clk) disable iff (in_reset) upd_early |=> upd)
   else begin
     fail();
     $error("wcam: early marker not followed by the upd marker");
@@ -167,21 +173,21 @@ module dfc_wcam_checker #(
   // An op taken with the early marker lands in the update slot, between the
   // header ahead of the slot and the header behind it
   a_row_write_in_slot :
-  assert property (@(posedge clk) disable iff (rst) (row_write != '0) |-> upd && !lookup)
+  assert property (@(posedge clk) disable iff (in_reset) (row_write != '0) |-> upd && !lookup)
   else begin
     fail();
     $error("wcam: row write outside the update slot");
   end
 
   a_view_change_in_slot :
-  assert property (@(posedge clk) disable iff (rst) (apply_vis_we != 2'b00) || apply_swap |-> upd)
+  assert property (@(posedge clk) disable iff (in_reset) (apply_vis_we != 2'b00) || apply_swap |-> upd)
   else begin
     fail();
     $error("wcam: visibility or map change outside the update slot");
   end
 
   a_applied_after_accept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (in_reset)
       upd_ready && (upd_op == `DFC_UOP_WC_ROW) |=> $onehot(
       row_write
   ))
@@ -191,14 +197,14 @@ module dfc_wcam_checker #(
   end
 
   a_no_response :
-  assert property (@(posedge clk) disable iff (rst) !upd_rsp_valid && (upd_rsp_data == '0))
+  assert property (@(posedge clk) disable iff (in_reset) !upd_rsp_valid && (upd_rsp_data == '0))
   else begin
     fail();
     $error("wcam: response driven although wcam has no read op");
   end
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
       {lookup, upd, upd_valid, view_copy}
   ))
   else begin
@@ -207,7 +213,7 @@ module dfc_wcam_checker #(
   end
 
   a_known_lookup :
-  assert property (@(posedge clk) disable iff (rst) lookup |-> !$isunknown({epoch, key}))
+  assert property (@(posedge clk) disable iff (in_reset) lookup |-> !$isunknown({epoch, key}))
   else begin
     fail();
     $error("wcam: unknown epoch or key on a lookup");
@@ -215,7 +221,7 @@ module dfc_wcam_checker #(
 
   // Update arguments
   a_known_op :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (in_reset)
       upd_ready |-> (upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS) ||
                     (upd_op == `DFC_UOP_WC_SEGSWAP))
   else begin
@@ -224,7 +230,7 @@ module dfc_wcam_checker #(
   end
 
   a_segment_in_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (in_reset)
       upd_ready && (upd_op != `DFC_UOP_WC_SEGSWAP) |->
       !$isunknown(
       {upd_addr, upd_mask, upd_vis_we}
@@ -235,7 +241,7 @@ module dfc_wcam_checker #(
   end
 
   a_swap_in_range :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (in_reset)
       upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP) |->
       (upd_addr[0+:SEG_W] < SEGMENTS) && (upd_addr[SEG_W+:SEG_W] < SEGMENTS))
   else begin
@@ -245,14 +251,14 @@ module dfc_wcam_checker #(
 
   // Segment maps
   a_map0_permutation :
-  assert property (@(posedge clk) disable iff (rst) is_permutation(map0))
+  assert property (@(posedge clk) disable iff (in_reset) is_permutation(map0))
   else begin
     fail();
     $error("wcam: epoch 0 segment map is not a permutation");
   end
 
   a_map1_permutation :
-  assert property (@(posedge clk) disable iff (rst) is_permutation(map1))
+  assert property (@(posedge clk) disable iff (in_reset) is_permutation(map1))
   else begin
     fail();
     $error("wcam: epoch 1 segment map is not a permutation");
@@ -260,28 +266,28 @@ module dfc_wcam_checker #(
 
   // Results
   a_hit_after_lookup :
-  assert property (@(posedge clk) disable iff (rst) wc_hit |-> $past(lookup, `DFC_WC_LAT))
+  assert property (@(posedge clk) disable iff (in_reset) wc_hit |-> $past(lookup, `DFC_WC_LAT))
   else begin
     fail();
     $error("wcam: hit without a lookup %0d cycles earlier", `DFC_WC_LAT);
   end
 
   a_index_in_range :
-  assert property (@(posedge clk) disable iff (rst) wc_hit |-> (wc_index[RULE_W+:SEG_W] < SEGMENTS))
+  assert property (@(posedge clk) disable iff (in_reset) wc_hit |-> (wc_index[RULE_W+:SEG_W] < SEGMENTS))
   else begin
     fail();
     $error("wcam: hit index %0d outside the physical rules", wc_index);
   end
 
   a_index_zero_on_miss :
-  assert property (@(posedge clk) disable iff (rst) !wc_hit |-> (wc_index == '0))
+  assert property (@(posedge clk) disable iff (in_reset) !wc_hit |-> (wc_index == '0))
   else begin
     fail();
     $error("wcam: index %0d without a hit", wc_index);
   end
 
   a_position_lowest :
-  assert property (@(posedge clk) disable iff (rst) {wc_hit, wc_index[INDEX_W-1:0]} == $past(
+  assert property (@(posedge clk) disable iff (in_reset) {wc_hit, wc_index[INDEX_W-1:0]} == $past(
       (lookup_s5 && !rst) ? lowest_rule(seg_hit_rx, seg_rule_rx, map_s5) : '0
   ))
   else begin
@@ -313,27 +319,29 @@ module dfc_wcam_checker #(
   assign header_map = header_epoch ? map1[POSITIONS*SEG_W-1:0] : map0[POSITIONS*SEG_W-1:0];
 
   a_header_map :
-  assert property (@(posedge clk) disable iff (rst) lookup_s5 |-> map_s5 == $past(header_map, 2))
+  assert property (@(posedge clk) disable iff (in_reset) lookup_s5 |-> map_s5 == $past(
+      header_map, 2
+  ))
   else begin
     fail();
     $error("wcam: header map %h is not the map of its cycle 3", map_s5);
   end
 
   a_query_quiet :
-  assert property (@(posedge clk) disable iff (rst) !$past(vq_addressed) |-> (vq_vis == '0))
+  assert property (@(posedge clk) disable iff (in_reset) !$past(vq_addressed) |-> (vq_vis == '0))
   else begin
     fail();
     $error("wcam: visibility query answered although not addressed");
   end
 
   c_hit :
-  cover property (@(posedge clk) disable iff (rst) wc_hit);
+  cover property (@(posedge clk) disable iff (in_reset) wc_hit);
 
   c_swap :
-  cover property (@(posedge clk) disable iff (rst) upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP));
+  cover property (@(posedge clk) disable iff (in_reset) upd_ready && (upd_op == `DFC_UOP_WC_SEGSWAP));
 
   c_copy_beside_row :
-  cover property (@(posedge clk) disable iff (rst) view_copy && (row_write != '0));
+  cover property (@(posedge clk) disable iff (in_reset) view_copy && (row_write != '0));
 
 endmodule
 
