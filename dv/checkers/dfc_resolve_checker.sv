@@ -47,10 +47,17 @@ module dfc_resolve_checker #(
   int   failures = 0;
 
   // A unit is in reset while the port reset or its own copy is high, and the
-  // copy holds no known value before the first edge
+  // copy holds no known value before the first edge. Hold the checks off one
+  // cycle longer, because disable iff reads the current value, and at the
+  // edge that samples the unit's last reset cycle the copy has already fallen.
   logic in_reset;
+  logic in_reset_reg = 1'b1;
 
-  assign in_reset = rst_port || rst;
+  always_ff @(posedge clk) begin
+    in_reset_reg <= rst_port || rst;
+  end
+
+  assign in_reset = rst_port || rst || in_reset_reg;
 
   default clocking @(posedge clk);
   endclocking
