@@ -85,7 +85,14 @@ module dfc_cntmtr_checker #(
   logic        [GROUP_DEPTH:1] port_history = '1;
   logic                        unit_rst;
 
-  default disable iff (unit_rst || cycles_run <= GROUP_DEPTH);
+  // Also hold them off at the edge where the copy falls, because disable
+  // iff reads the copy after that edge while the checks sample the last
+  // reset cycle
+  logic                        rst_last_reg = 1'b1;
+
+  always_ff @(posedge clk) rst_last_reg <= unit_rst;
+
+  default disable iff (unit_rst || rst_last_reg || cycles_run <= GROUP_DEPTH);
 
   assign cnt_read = upd_ready && (upd_op == UOP_CNT_READ);
   assign mtr_read = upd_ready && (upd_op == UOP_MTR_READ);

@@ -45,7 +45,14 @@ module dfc_counter_bank_checker #(
   // because the registers start from random values
   int unsigned cycles_run = 0;
 
-  default disable iff (rst || cycles_run <= GROUP_DEPTH);
+  // Also hold them off at the edge where the copy falls, because disable
+  // iff reads the copy after that edge while the checks sample the last
+  // reset cycle
+  logic rst_last_reg = 1'b1;
+
+  always_ff @(posedge clk) rst_last_reg <= rst;
+
+  default disable iff (rst || rst_last_reg || cycles_run <= GROUP_DEPTH);
 
   // Bound the copies by the offsets
   if (RESET_DEPTH > LOOKUP_OFFSET || RESET_DEPTH > UPDATE_OFFSET) begin : g_unit_too_deep

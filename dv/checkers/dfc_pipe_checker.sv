@@ -36,6 +36,13 @@ module dfc_pipe_checker #(
     port_history <= (port_history << 1) | RESET_DEPTH'(rst_port);
   end
 
+  // Hold the check off also at the edge where the copy falls, because
+  // disable iff reads the copy after that edge while the check samples the
+  // last reset cycle
+  logic rst_last_reg = 1'b1;
+
+  always_ff @(posedge clk) rst_last_reg <= rst;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       valid_history <= '0;
@@ -57,7 +64,7 @@ module dfc_pipe_checker #(
 
   // Markers leave exactly DEPTH cycles after they enter
   markers_delayed :
-  assert property (@(posedge clk) disable iff (rst || cycles_run <= RESET_DEPTH)
+  assert property (@(posedge clk) disable iff (rst || rst_last_reg || cycles_run <= RESET_DEPTH)
                    out_valid == valid_history[DEPTH] && out_upd == upd_history[DEPTH])
   else begin
     failures++;
