@@ -32,6 +32,14 @@ Command make_command(int opcode, int stage, int beats, int tag) {
   return c;
 }
 
+Command mtr_read_command(int meter, bool config) {
+  Command c = make_command(DEF_OP_MTR_READ, 0, 1, 0);
+  c.what = config ? "meter configuration read" : "meter bucket read";
+  c.beats[0].set(DEF_CMD_MTR_METER, 10, meter);
+  c.beats[0].set(DEF_CMD_MTR_CONFIG, 1, config);
+  return c;
+}
+
 Driver::Driver(bool receive, int stages, int wc_rules)
     : receive_(receive), stages_(stages), wc_rules_(wc_rules) {
   shadow.stages.resize(stages);

@@ -30,6 +30,9 @@ struct Command {
 // Raw command with its header filled in
 Command make_command(int opcode, int stage, int beats, int tag);
 
+// Meter read-back, of the configuration or of the buckets and the meter time
+Command mtr_read_command(int meter, bool config);
+
 class Driver {
  public:
   Driver(bool receive, int stages, int wc_rules);

@@ -4,6 +4,7 @@
 #define DFC_POST_MODEL_H
 
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <set>
 #include <string>
@@ -25,10 +26,10 @@ const int kLengthLimit = 16383;
 
 // Cycles by which a frame's tlast must precede its header's result for the header to be counted
 // and colored with the true length
-const int kTrueLengthLead = 11;
+const int kTrueLengthLead = 12;
 
-// A held update is placed as if accepted from A to A + 5, A = max(tlast + 3, result) + 8 - L
-const int kHeldDelay = 3;
+// A held update is placed as if accepted from A to A + 5, A = max(tlast + 4, result) + 8 - L
+const int kHeldDelay = 4;
 const int kHeldOffset = 8;
 const int kHeldSpread = 5;
 
@@ -91,16 +92,30 @@ struct MeterCharge {
   uint64_t first;
 };
 
-// One state a meter may be in, with the charges it has not taken yet
+// One state a meter may be in, with the charges it has not taken yet and the first
+// configuration write whose slot has not come yet
 struct MeterBranch {
+  MeterConfig cfg;
   MeterState state;
   std::vector<MeterCharge> waiting;
+  size_t next_write = 0;
+  uint64_t after = 0;  // that write's slot comes after this cycle
+};
+
+// Configuration write of one meter, kept in command order
+struct MeterWrite {
+  int tag;
+  MeterConfig cfg;
+  uint64_t taken;      // its slot reaches the meter after this cycle, open until then
+  uint64_t completed;  // and before this one
+  bool failed;
 };
 
 // A header's result after the post section, with the meter states that give it
 struct PostOutcome {
   Result result;
   int meter = -1;
+  bool meter_drop = false;
   std::vector<MeterBranch> branches;
 };
 
@@ -112,7 +127,16 @@ class PostModel {
   // A test notes each command it sends, so that headers behind it may see its write
   void note_command(const Command& c, uint64_t cycle);
 
-  // True for a counter read, whose data is checked once its headers are known
+  // The cycle in which the command's last beat was taken
+  void note_taken(const Command& c, uint64_t cycle);
+
+  // The time driven in a cycle, and the slot position of the next cycle
+  void note_cycle(uint64_t cycle, uint64_t time_ns, int next_position);
+
+  // Copies into want the fields of a counter or meter read that are checked once the
+  // headers before its slot are known
+  void on_completion(const Command& c, const Bits& got, uint64_t cycle, int next_position,
+                     Bits* want);
   bool on_completion(const Command& c, const Bits& got, uint64_t cycle, int next_position,
                      uint64_t time_ns);
 
@@ -125,9 +149,10 @@ class PostModel {
   // A frame's tlast on a tap, which releases its held counter update and meter difference
   void frame_ended(int frame_id, uint64_t cycle);
 
-  // Check the counter reads whose headers, all accepted before first_unchecked, are applied
+  // Check the counter and meter reads whose headers, all accepted before first_unchecked, are
+  // applied
   void settle(uint64_t first_unchecked, std::vector<std::string>* errors);
-  size_t pending_reads() const { return reads_.size(); }
+  size_t pending_reads() const { return reads_.size() + meter_reads_.size(); }
 
   // Packets and bytes of one counter that every read in the given slot must include
   void counter_value(int bank, int index, uint64_t before, uint64_t* packets,
@@ -138,7 +163,15 @@ class PostModel {
   uint64_t last_read_bytes = 0;
 
   uint32_t dscp_color[4] = {0, 0, 0, 0};
+  // Data of the last meter read checked
+  bool last_meter_config = false;
+  MeterConfig last_meter_cfg;
+  MeterState last_meter_state;
+
   uint64_t reads_checked = 0;
+  uint64_t meter_reads_checked = 0;
+  uint64_t meter_reads_in_doubt = 0;  // reads that more than one meter state could answer
+  uint64_t written_in_flight = 0;     // headers on a meter whose write was in flight
   uint64_t metered = 0;
   uint64_t colors[4] = {0, 0, 0, 0};
   uint64_t meter_drops = 0;
@@ -159,7 +192,6 @@ class PostModel {
     uint64_t low;
     uint64_t high;
     bool done;
-    uint64_t time_ns;
   };
   // A read in slot s sees a hit when s > settled, and may see it when earliest < s <= settled
   struct Hit {
@@ -190,16 +222,39 @@ class PostModel {
     uint64_t bytes;
   };
 
+  struct MeterRead {
+    int tag;
+    int meter;
+    bool config;
+    size_t writes_before;  // the meter's writes sent ahead of it
+    uint64_t taken;
+    uint64_t completed;
+    Bits got;
+  };
+  struct Snapshot {
+    uint64_t issue;  // of the last header applied
+    std::vector<MeterBranch> branches;
+  };
+
   void fold(uint64_t issue);
   void apply_write(const Write& w, std::vector<RssContext>* rss) const;
   int pre_color(const Hv& hv) const;
   bool known_length(const FrameLength& frame, uint64_t issue) const;
   void count(const PostRequest& req, int bytes, uint64_t earliest, uint64_t settled);
   void release(int frame_id, const Held& h, uint64_t end_cycle);
-  void configure_branches(int meter, const MeterBranch& fresh, uint64_t low, uint64_t high);
-  bool take_charge(int meter, MeterState& st, const MeterCharge& c);
+  bool update_slot(uint64_t cycle);
+  bool time_of(uint64_t cycle, uint64_t* time_ns);
+  void take_writes(int meter, const MeterBranch& b, uint64_t x, size_t forced, size_t allowed,
+                   std::vector<MeterBranch>* out);
+  void configure(const MeterBranch& b, const MeterWrite& w, uint64_t slot, uint64_t time_ns,
+                 std::vector<MeterBranch>* out) const;
+  void take_charges(const MeterBranch& b, uint64_t x, std::vector<MeterBranch>* out,
+                    bool* in_doubt, std::string* error);
+  bool take_charge(const MeterConfig& cfg, MeterState& st, const MeterCharge& c);
   void meter_colors(int meter, uint64_t issue, uint64_t ts, int length, int pre,
-                    std::map<int, std::vector<MeterBranch>>* by_color, std::string* error);
+                    std::map<int, std::vector<MeterBranch>>* by_outcome, std::string* error);
+  void keep_snapshot(int meter, uint64_t issue);
+  void check_meter_read(const MeterRead& r, std::vector<std::string>* errors);
 
   uint64_t reset_cycle_ = 0;
   uint64_t latency_ = 0;
@@ -209,8 +264,15 @@ class PostModel {
   std::vector<Read> reads_;
   std::map<int, CounterLog> counters_;
   std::vector<RssContext> rss_;
-  std::vector<MeterConfig> meter_cfg_;
   std::vector<std::vector<MeterBranch>> meters_;
+  std::vector<std::vector<MeterWrite>> meter_writes_;
+  std::vector<std::deque<Snapshot>> history_;
+  std::vector<MeterRead> meter_reads_;
+  std::string problem_;  // a check that could not run
+  uint64_t reach_ = 0;   // cycles from a slot to the meter unit
+  std::vector<uint64_t> times_;
+  std::vector<uint8_t> positions_;
+  uint64_t noted_ = 0;  // cycles noted so far
   std::set<int> clipped_;          // frame ids whose difference was clipped in some branch
   std::map<int, uint64_t> ended_;  // tlast cycle by frame id
   std::map<int, Held> held_;       // by frame id, until its tlast
