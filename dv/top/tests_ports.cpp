@@ -68,7 +68,6 @@ struct TapSeen {
 };
 
 struct SentFrame {
-  int which = 0;
   int port = 0;
   int kind = kWhole;
   int length = 0;
@@ -320,7 +319,6 @@ void KeepTest::run() {
         const Frame f = make(p, kind, &hole_beat);
         SentFrame& sent = frames_[f.id];
         sent.hole_beat = hole_beat;
-        sent.which = w;
         sent.port = p;
         sent.kind = kind;
         sent.length = static_cast<int>(f.packet.bytes.size());
