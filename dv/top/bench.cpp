@@ -95,7 +95,7 @@ TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
   for (int i = 0; i < kept; ++i)
     (*pins.tdata)[i / 4] |= static_cast<uint32_t>(cur_.packet.bytes[lo + i]) << (8 * (i % 4));
 
-  // A hole leaves its bytes on tdata, which the block must read as 0
+  // Clear the holes, leaving their bytes on tdata for the block to ignore
   uint64_t keep = kept == 64 ? ~uint64_t(0) : (uint64_t(1) << kept) - 1;
   if (beat_ < 2) keep &= ~cur_.keep_clear[beat_];
   *pins.tkeep = keep;
@@ -148,6 +148,7 @@ void RingModel::sample(Bench& bench, int instance, InstancePins& pins) {
                                 idle_engine ? bench.cycle + kArmMargin : kNever, 0, false,
                                 c.snapshot});
       }
+      inst.post.note_taken(c, bench.cycle);
       waiting.push_back(c);
     }
   }
@@ -214,7 +215,7 @@ void AxilMaster::drive(InstancePins& pins, std::mt19937_64& rng) {
 void AxilMaster::sample(Bench& bench, const char* name, InstancePins& pins) {
   const uint64_t cycle = bench.cycle;
 
-  // Responses, each after both of its requests were taken in an earlier cycle
+  // Check each response follows its requests
   if (*pins.bvalid && *pins.bready) {
     if (!busy_write || !aw_done || !w_done)
       bench.error(std::string(name) + ": AXI4-Lite write response with no write taken");
@@ -235,7 +236,7 @@ void AxilMaster::sample(Bench& bench, const char* name, InstancePins& pins) {
     r_cycle = cycle;
   }
 
-  // Requests
+  // Note the requests taken
   if (*pins.awvalid && *pins.awready) {
     aw_done = true;
     aw_cycle = cycle;
@@ -433,10 +434,13 @@ std::vector<Result> Instance::options(const Expected& e, std::vector<PostRequest
   return out;
 }
 
-void Instance::step_models(uint64_t cycle, bool por, uint64_t time_reg, const TapBeat beats[2]) {
+void Instance::step_models(uint64_t cycle, bool por, uint64_t time_now, uint64_t time_reg,
+                           const TapBeat beats[2]) {
   ingress.step(cycle, por, in_reset, beats, time_reg);
+  post.note_cycle(cycle, time_now, ingress.slot_position());
 
-  // Commits whose time the registered bus has reached, the newest ones being the incomplete ones
+  // Mark the commits whose time is reached. Only the newest commits are incomplete, so the scan
+  // stops at the first complete one.
   for (auto it = commits.rbegin(); it != commits.rend() && !it->complete; ++it)
     if (it->reached_cycle == kNever && time_reg >= it->time) it->reached_cycle = cycle;
 
@@ -560,9 +564,8 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
   bench.fcov.completion(*this, cmd, got);
   Bits want = cmd.expected.bits();
 
-  // A counter read's data is checked once the headers before it have been checked
-  if (post.on_completion(cmd, got, cycle, ingress.slot_position(), bench.stamp_ns()))
-    want.set_bits(DEF_CPL_DATA, got, DEF_CPL_DATA, 128);
+  // Counter and meter reads are checked once the headers before them have been checked
+  post.on_completion(cmd, got, cycle, ingress.slot_position(), &want);
   if (got != want) {
     Completion g;
     g.opcode = static_cast<int>(got.get(0, 8));
@@ -583,7 +586,7 @@ void Instance::on_completion(const Command& cmd, const Bits& got, uint64_t cycle
         c.complete_cycle = cycle;
         if (c.armed_by > cycle) c.armed_by = cycle;
 
-        // The switch waits for T on the registered bus, and the copy for L cycles after it
+        // Check the commit waited for T and then L
         char msg[200];
         if (c.reached_cycle == kNever) {
           std::snprintf(msg, sizeof msg, "%s: commit for %llu ns completed before the time bus reached it",
@@ -648,7 +651,7 @@ void Bench::step() {
 
   for (int w = 0; w < 2; ++w) {
     Instance& in = *inst[w];
-    in.step_models(cycle, por, registered_ns, beats[w]);
+    in.step_models(cycle, por, now_ns, registered_ns, beats[w]);
     if (in.in_reset) {
       in.check_quiet_in_reset();
       ++in.reset_cycles;

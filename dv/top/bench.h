@@ -233,7 +233,8 @@ class Instance {
   void send(const Frame& f, int port);
   void reset_models();
   void flush_driver();  // move the driver's commands to the ring
-  void step_models(uint64_t cycle, bool por, uint64_t time_reg, const TapBeat beats[2]);
+  void step_models(uint64_t cycle, bool por, uint64_t time_now, uint64_t time_reg,
+                   const TapBeat beats[2]);
   void check_quiet_in_reset();
   void check_result(uint64_t cycle);
   void on_completion(const Command& cmd, const Bits& got, uint64_t cycle);
