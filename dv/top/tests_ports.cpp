@@ -20,6 +20,7 @@ const int kKeepGroup = 3;
 const int kCounterBank = 0;
 const int kCounterBase = 40;
 const int kMeterBase = 20;
+const int kUnusedMeter = 22;
 const int kQueueBase = 30;
 const uint32_t kMissMark = 0xDEF;
 const int kFramesPerPort = 192;
@@ -96,6 +97,7 @@ class KeepTest {
   void check(int which, const Expected& e, const Result& got);
   bool driven_as_planned(const SentFrame& f) const;
   void check_counters(int which);
+  void read_meters(int which);
   void check_registers(int which);
 };
 
@@ -270,6 +272,20 @@ void KeepTest::check_counters(int which) {
   }
 }
 
+// Both halves of each port's meter and of a meter never configured. The bench holds each
+// completion to the post model, which has charged the meters with the frames not in error only.
+void KeepTest::read_meters(int which) {
+  Instance& in = *bench_.inst[which];
+  const uint64_t checked = in.post.meter_reads_checked;
+  for (int m : {kMeterBase, kMeterBase + 1, kUnusedMeter})
+    for (bool config : {true, false}) issue(bench_, in, mtr_read_command(m, config));
+  wait_ring(bench_, in);
+  bench_.drain();
+  const uint64_t reads = in.post.meter_reads_checked - checked;
+  std::printf("%s: %llu meter reads checked\n", in.name, static_cast<unsigned long long>(reads));
+  if (reads != 6) bench_.error(std::string(in.name) + ": not every meter read was checked");
+}
+
 // Statistics from the frames sent, beside the model's own check
 void KeepTest::check_registers(int which) {
   uint32_t irq = 0;
@@ -363,8 +379,11 @@ void KeepTest::run() {
     if (wrong_[w]) bench_.error(std::string(in.name) + ": results not as specified");
   }
 
-  // Counters, statistics and interrupts
-  for (int w = 0; w < 2; ++w) check_counters(w);
+  // Counters, meters, statistics and interrupts
+  for (int w = 0; w < 2; ++w) {
+    check_counters(w);
+    read_meters(w);
+  }
   bench_.drain();
   check_reads_settled(bench_);
   for (int w = 0; w < 2; ++w) check_registers(w);
