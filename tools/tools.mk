@@ -82,15 +82,18 @@ EQUIV_THREADS ?= 4
 equiv:
 	$(SYNTH_BLOCK) --steps synth,equiv --equiv-wall $(EQUIV_WALL) --equiv-threads $(EQUIV_THREADS)
 
-# Unit tests on the netlists of their units, from unknown values
+# Unit tests on the netlists of their units, and top-level tests of the C++
+# bench on the whole netlist of dfc_top at full size, all from unknown values
 GATE_SIM_DIR ?= $(BUILD)/gate-sim
+GATE_TOP_TESTS ?= smoke:1
 
-gate-sim:
-	$(SYNTH_BLOCK) --top dfc_cntmtr_rx --steps synth
-	$(SYNTH_BLOCK) --top dfc_parser --steps synth
+gate-sim: $(TOP_DEFS_H)
+	$(SYNTH_BLOCK) --steps synth
 	$(PYTHON) tools/gate_sim.py --out $(GATE_SIM_DIR) \
 	  --drop dv/checkers/dfc_ram_checker.sv \
 	  --rebind dv/checkers/dfc_cntmtr_checker.sv=dv/gate/dfc_cntmtr_gate_bind.sv \
 	  --rebind dv/checkers/dfc_parser_checker.sv=dv/gate/dfc_parser_gate_bind.sv \
 	  --test cntmtr:$(SYNTH_BLOCK_DIR)/units/dfc_cntmtr_rx/net.v:dfc_cntmtr:rtl/core/dfc_cntmtr.v:DIRECTION=0 \
-	  --test parser:$(SYNTH_BLOCK_DIR)/units/dfc_parser/net.v:dfc_parser:rtl/core/dfc_parser.v
+	  --test parser:$(SYNTH_BLOCK_DIR)/units/dfc_parser/net.v:dfc_parser:rtl/core/dfc_parser.v \
+	  $(addprefix --top-test ,$(GATE_TOP_TESTS)) --top-netlist $(SYNTH_BLOCK_DIR)/netlists/dfc_top_full.v \
+	  --harness-sources "$(TOP_MODEL_SRC) $(TOP_BENCH_SRC)" --harness-flags "$(TOP_CXXFLAGS)"
