@@ -42,21 +42,19 @@ tool-versions:
 	@$(PNR) --version
 	@$(EQCHECK) --version
 
-# Lay out the block bottom-up with the stock flow, the router standing in
-# for OpenROAD
+# Lay out each level of pnr/levels.txt with the stock flow, the router
+# standing in for OpenROAD, and prove its routed netlist against the RTL
 PNR_LEVELS ?=
-
-# Global placement arguments of the levels that place macros. laypnr's placer
-# checks the routes and swells cells even when not asked, and on the transmit
-# stage it was still doing so after 55 minutes, so the check is left out there.
-DFC_ROUTER_PLACE_ARGS = -skip_routability
+PNR_EQUIV_WALL ?= 3600
+PNR_BUDGETS ?=
 
 .PHONY: pnr
 pnr:
 	@command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) is not installed"; exit 1; }
+	@command -v $(EQCHECK) > /dev/null || { echo "pnr: $(EQCHECK) is not installed"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: no flow in FLOW_HOME ($(FLOW_HOME))"; exit 1; }
-	OPENROAD_EXE=$$(command -v $(PNR)) DFC_ROUTER_PLACE_ARGS="$(DFC_ROUTER_PLACE_ARGS)" \
-	  pnr/run.sh $(BUILD)/pnr $(PNR_LEVELS)
+	OPENROAD_EXE=$$(command -v $(PNR)) DFC_PNR_SYNTH=tools/pnr_synth.sh DFC_PNR_EQUIV=tools/pnr_equiv.sh \
+	  PNR_EQUIV_WALL=$(PNR_EQUIV_WALL) PNR_BUDGETS=$(PNR_BUDGETS) pnr/run.sh $(BUILD)/pnr $(PNR_LEVELS)
 
 # Hierarchical synthesis
 #
