@@ -47,6 +47,22 @@ def read_summary(path):
     return summary
 
 
+def read_equivalence(path):
+    words = path.read_text().split()
+    if words[:1] != ["equivalence"] or len(words) != 2 or words[1] not in ("pass", "fail"):
+        raise ValueError(f"{path}: cannot parse '{' '.join(words)}'")
+    return words[1]
+
+
+def read_sizes(path):
+    sizes = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            sizes[words[0]] = words[2]
+    return sizes
+
+
 def failures(summary):
     found = []
     if summary["setup_wns_wc_ps"] < 0:
@@ -59,6 +75,8 @@ def failures(summary):
         found.append("router DRC")
     if summary["antenna_nets"]:
         found.append("antennas")
+    if summary["equivalence"] != "pass":
+        found.append("equivalence")
     return found
 
 
@@ -133,15 +151,22 @@ def main():
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
-    parser.add_argument("levels", nargs="+")
+    parser.add_argument("--levels", required=True, type=Path)
+    parser.add_argument("levels_run", nargs="+", metavar="level")
     args = parser.parse_args()
 
-    columns = [(key, title) for key, _, title in FIELDS if title]
+    sizes = read_sizes(args.levels)
+    unknown = [level for level in args.levels_run if level not in sizes]
+    if unknown:
+        print(f"report: no level {', '.join(unknown)} in {args.levels}")
+        return 1
+    columns = [(key, title) for key, _, title in FIELDS if title] + [("equivalence", "Equiv.")]
     rows = []
     partial = []
     status = 0
-    for level in args.levels:
-        path = args.work / "reports" / args.platform / level / args.variant / "level_summary.rpt"
+    for level in args.levels_run:
+        reports = args.work / "reports" / args.platform / level / args.variant
+        path = reports / "level_summary.rpt"
         print(f"report: reading {path}")
         if not path.is_file():
             print(f"report: {level} has no summary, so it did not finish")
@@ -160,6 +185,10 @@ def main():
             continue
         try:
             summary = read_summary(path)
+            equivalence = reports / "level_equiv.rpt"
+            if not equivalence.is_file():
+                raise ValueError(f"{equivalence} is missing")
+            summary["equivalence"] = read_equivalence(equivalence)
         except ValueError as error:
             print(f"report: {error}")
             status = 1
@@ -168,10 +197,10 @@ def main():
         if failed:
             print(f"report: {level} fails {', '.join(failed)}")
             status = 1
-        rows.append([level] + [cell(key, summary[key]) for key, _ in columns] +
+        rows.append([level, sizes[level]] + [cell(key, summary[key]) for key, _ in columns] +
                     ["fail" if failed else "pass"])
 
-    header = ["Level"] + [title for _, title in columns] + ["Result"]
+    header = ["Level", "Size"] + [title for _, title in columns] + ["Result"]
     print_table(header, rows)
     if partial:
         print("report: levels that did not finish, at the last step with metrics")

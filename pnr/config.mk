@@ -1,0 +1,41 @@
+# Layout level
+
+# Level from the run script
+export PLATFORM = asap7
+export DESIGN_NAME = $(DFC_MODULE)
+export DESIGN_NICKNAME = $(DFC_LEVEL)
+export SYNTH_NETLIST_FILES = $(DFC_NETLIST_DIR)/$(DFC_LEVEL)/$(DFC_MODULE).v
+
+# Constraints of every level, which source the block constraints
+DFC_PNR_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+export SDC_FILE = $(DFC_PNR_DIR)/level.sdc
+export DFC_SDC_BASE = $(abspath $(DFC_PNR_DIR)/../syn/dfc_top.sdc)
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrappers
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = $(DFC_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+
+# Threads of one run
+export NUM_CORES = 4
+
+# Time the resets from placement on
+export POST_FLOORPLAN_TCL = $(DFC_PNR_DIR)/time_resets.tcl
+
+# Write the level summary after the final report
+export POST_FINAL_REPORT_TCL = $(DFC_PNR_DIR)/summary.tcl
