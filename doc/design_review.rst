@@ -6,8 +6,11 @@ cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the cycle budgets. Each row below gives the
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. Rows R1 to R9 came from the first review of the plan, rows
-S1 to S6 from a second one, and rows T1 to T4 from the timing of the whole
-block and a review of the code.
+S1 to S6 from a second one, rows T1 to T4 from the timing of the whole
+block and a review of the code, and rows P1 to P5 from the review of the
+floorplan changes (registered reset copies, the registered time bus and the
+registered segment boundary). Row P5 was found while the reset copies were
+being designed.
 
 .. list-table::
    :header-rows: 1
@@ -199,3 +202,71 @@ block and a review of the code.
      - low
      - The pointers wrap at the depth.
      - The FIFO proof of ``make formal`` at depths 4 and 3.
+   * - P1
+     - The port reset falls at cycle r and a frame starts at r or r + 1. With
+       the ingress on a two-deep reset copy, the tap tracker sees the frame
+       start, but the capture, queue and sequence counter are still held, so
+       the header is lost and the started count misses it.
+     - high
+     - The port-facing units (the ingress with its trackers and capture, the
+       command input and completion FIFO of the update engine, the registers
+       and the result register) keep the port reset. Every other unit takes
+       its own registered copy, one cycle deep, and large state a second copy
+       a cycle later. Each unit's checker asserts the copy's delay and that
+       the depth is at most the unit's register offset from the port-facing
+       unit on the lookup path and on the update bus.
+     - ``reset_pulse_rx``, ``reset_pulse_tx``, ``reset_long_rx`` and
+       ``reset_long_tx`` (a one-cycle and a long reset in mid-traffic, then a
+       frame start on each port, a command beat and an AXI4-Lite read and
+       write in the first cycle after it), the ``core`` unit test, and the
+       copy assertions of the unit checkers.
+   * - P2
+     - A one-cycle reset at x and a command beat or AXI4-Lite write at x + 1.
+       With readies taken from a copy, the beat is accepted and wiped by the
+       copy at x + 2, so no completion or response ever comes. Readies and
+       valids are also high during the port reset itself.
+     - high
+     - Port readies and output valids come only from the port-facing units,
+       which leave reset with the port reset.
+     - The reset tests of P1, the bench's check that no ready or valid of an
+       instance is high while its reset is, and the same check in the core
+       checker.
+   * - P3
+     - A register is placed in front of the tap capture. A header then enters
+       its queue a cycle later, a frame whose queue entry falls on update
+       position 15 is accepted at 17, past L + 4, and the frame end report
+       moves.
+     - medium
+     - No register in front of the capture. The length of a beat is added a
+       cycle after the capture flops, which moves the frame end report by one
+       cycle, so the specification restates the true-length lead as 12
+       cycles.
+     - ``line_rate`` (frame start to result at most L + 4), ``length_limits``
+       (a sweep of ``tlast`` across the 12-cycle lead) and the other length
+       tests.
+   * - P4
+     - MTR_CONFIG stores the time of the registered time bus, a cycle older
+       than the value the specification named, so a header a few ns after a
+       configuration refills a different amount in the design and in the
+       reference model.
+     - low
+     - Every time value of the specification (frame timestamp, commit time
+       reached, meter configuration time) is defined on the one registered
+       time bus.
+     - ``meter_config_time`` (frames within a few ns of a configuration, read
+       back with MTR_READ), ``commit_edge`` and ``commit_both_ports_below``.
+   * - P5
+     - A one-cycle reset in mid-traffic. The units behind the ports clear one
+       cycle after the port, so a header at the end of the post section
+       reaches the result register in the first cycle after the reset, and a
+       completion, statistic event or commit request of the engine can reach
+       its port-facing unit in that cycle too. The result would belong to a
+       header accepted before the reset.
+     - high
+     - The port-facing units ignore every input from a unit behind them while
+       the port reset is high and for two cycles after it falls
+       (``DFC_RST_TAIL``), and a register read of a level such as the stash
+       counts returns its reset value then.
+     - The ``core`` unit test (a one-cycle reset with a result due one to
+       four cycles later, at four slot phases) and ``reset_pulse_rx`` and
+       ``reset_pulse_tx``.
