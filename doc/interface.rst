@@ -442,10 +442,9 @@ CNT_READ
 MTR_CONFIG
   Sets a meter's rates in bytes per nanosecond as unsigned fixed point with 24
   fraction bits, and its burst sizes in bytes. Both buckets start full, and the
-  meter's time is ``time_ns`` in the cycle the update slot reaches the meter
-  unit, which is after the command is taken and before its completion. With
-  ``enable`` 0 the meter is unconfigured and gives color none. BAD_ARG if a
-  burst size is 0 while enabled.
+  meter takes the time given in `Counters and meters`_. With ``enable`` 0 the
+  meter is unconfigured and gives color none. BAD_ARG if a burst size is 0
+  while enabled.
 
 MTR_READ
   Returns one meter. BAD_ARG if any of bits 79:74 is set, which is a meter
