@@ -3,7 +3,9 @@
 `include "dfc_defs.vh"
 
 module dfc_keybuild #(
-    parameter STAGE = 0
+    parameter STAGE  = 0,
+    // Fewer groups (a power of two, at least 2) serve reduced layout runs only
+    parameter GROUPS = `DFC_GROUPS
 ) (
     input wire clk,
     input wire rst,
@@ -37,8 +39,8 @@ module dfc_keybuild #(
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
 );
 
-  localparam GROUPS = `DFC_GROUPS;
   localparam GROUP_W = `DFC_GROUP_W;
+  localparam GROUP_SEL_W = $clog2(GROUPS);
   localparam PROF_W = `DFC_PROF_W;
   localparam SEL_W = `DFC_EX_SEL_W;
   localparam NSEL_W = `DFC_WC_SEL_W;
@@ -150,7 +152,7 @@ module dfc_keybuild #(
   always @(posedge clk) begin
     epoch_reg    <= epoch;
     group_reg    <= group;
-    selected_reg <= profiles[{epoch, group}*PROF_W+:PROF_W];
+    selected_reg <= profiles[{epoch, group[GROUP_SEL_W-1:0]}*PROF_W+:PROF_W];
     hv_reg       <= hv;
     cls_reg      <= cls;
   end

@@ -6,7 +6,10 @@ module dfc_stage #(
     parameter STAGE      = 0,
     parameter NUM_STAGES = 4,
     parameter WC_RULES   = 1024,
-    parameter EX_BUCKETS = 1024
+    parameter EX_BUCKETS = 1024,
+    // Smaller tables than the defaults serve reduced layout runs only
+    parameter WC_ROWS    = `DFC_WC_ROWS,
+    parameter GROUPS     = `DFC_GROUPS
 ) (
     input wire clk,
     input wire rst,
@@ -157,7 +160,8 @@ module dfc_stage #(
       (in_ls[`DFC_LS_STAGE+:STAGE_W] == STAGE[STAGE_W-1:0]);
 
   dfc_keybuild #(
-      .STAGE(STAGE)
+      .STAGE (STAGE),
+      .GROUPS(GROUPS)
   ) u_keybuild (
       .clk            (clk),
       .rst            (rst),
@@ -222,7 +226,8 @@ module dfc_stage #(
   // registers the row write beside its segments before the update slot
   dfc_wcam #(
       .STAGE   (STAGE),
-      .WC_RULES(WC_RULES)
+      .WC_RULES(WC_RULES),
+      .WC_ROWS (WC_ROWS)
   ) u_wcam (
       .clk            (clk),
       .rst            (rst),

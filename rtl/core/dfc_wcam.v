@@ -4,7 +4,9 @@
 
 module dfc_wcam #(
     parameter STAGE    = 0,
-    parameter WC_RULES = 1024
+    parameter WC_RULES = 1024,
+    // Fewer rows than the nibble values serve reduced layout runs only
+    parameter WC_ROWS  = `DFC_WC_ROWS
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -45,6 +47,7 @@ module dfc_wcam #(
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
   localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
   localparam ROW_W = $clog2(`DFC_WC_ROWS);
+  localparam TILE_ROW_W = $clog2(WC_ROWS);
   localparam POSITIONS = WC_RULES / SEG_RULES;
   localparam SEGMENTS = POSITIONS + `DFC_WC_SPARE_SEGS;
   localparam RULES = SEGMENTS * SEG_RULES;
@@ -91,14 +94,14 @@ module dfc_wcam #(
   localparam ADDR_POS_B = SEG_W;
 
   // Update decode, one cycle ahead of the update slot
-  wire             upd_accept;
-  wire             row_write;
-  wire             vis_write;
-  wire             seg_swap;
-  wire [SEG_W-1:0] upd_segment;
-  wire [ROW_W-1:0] upd_row;
-  wire [SEG_W-1:0] pos_a;
-  wire [SEG_W-1:0] pos_b;
+  wire                  upd_accept;
+  wire                  row_write;
+  wire                  vis_write;
+  wire                  seg_swap;
+  wire [     SEG_W-1:0] upd_segment;
+  wire [TILE_ROW_W-1:0] upd_row;
+  wire [     SEG_W-1:0] pos_a;
+  wire [     SEG_W-1:0] pos_b;
 
   assign upd_accept = upd_valid && upd_early && (upd_target == `DFC_TGT_WCAM) &&
       (upd_stage == STAGE_ID);
@@ -107,7 +110,7 @@ module dfc_wcam #(
   assign seg_swap = upd_accept && (upd_op == `DFC_UOP_WC_SEGSWAP) &&
       (pos_a < SEG_LIMIT) && (pos_b < SEG_LIMIT);
   assign upd_segment = upd_addr[ADDR_SEG+:SEG_W];
-  assign upd_row = upd_addr[ADDR_ROW+:ROW_W];
+  assign upd_row = upd_addr[ADDR_ROW+:TILE_ROW_W];
   assign pos_a = upd_addr[ADDR_POS_A+:SEG_W];
   assign pos_b = upd_addr[ADDR_POS_B+:SEG_W];
 
@@ -129,7 +132,7 @@ module dfc_wcam #(
   reg     [            SEG_W-1:0] pos_b_reg;
 
   // Row write copies, one beside each group of segments
-  reg     [            ROW_W-1:0] group_row_reg     [0:GROUPS-1];
+  reg     [       TILE_ROW_W-1:0] group_row_reg     [0:GROUPS-1];
   reg     [  `DFC_UPD_DATA_W-1:0] group_data_reg    [0:GROUPS-1];
   reg     [  `DFC_UPD_MASK_W-1:0] group_mask_reg    [0:GROUPS-1];
 
@@ -222,7 +225,9 @@ module dfc_wcam #(
   genvar segment;
   generate
     for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
-      dfc_wcam_segment u_segment (
+      dfc_wcam_segment #(
+          .ROWS(WC_ROWS)
+      ) u_segment (
           .clk      (clk),
           .lookup   (lookup),
           .key      (key),

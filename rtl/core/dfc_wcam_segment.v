@@ -2,12 +2,15 @@
 
 `include "dfc_defs.vh"
 
-module dfc_wcam_segment (
+module dfc_wcam_segment #(
+    // Fewer rows than the nibble values serve reduced layout runs only
+    parameter ROWS = `DFC_WC_ROWS
+) (
     input  wire                                         clk,
     input  wire                                         lookup,
     input  wire [                    `DFC_WC_KEY_W-1:0] key,
     input  wire                                         row_write,
-    input  wire [             $clog2(`DFC_WC_ROWS)-1:0] row,
+    input  wire [                     $clog2(ROWS)-1:0] row,
     input  wire [`DFC_WC_STRIDES*`DFC_WC_SEG_RULES-1:0] row_data,
     input  wire [                `DFC_WC_SEG_RULES-1:0] rule_mask,
     input  wire [                `DFC_WC_SEG_RULES-1:0] visible,
@@ -18,6 +21,7 @@ module dfc_wcam_segment (
   localparam RULES = `DFC_WC_SEG_RULES;
   localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
   localparam NIBBLE_W = `DFC_WC_KEY_W / `DFC_WC_STRIDES;
+  localparam ROW_W = $clog2(ROWS);
 
   wire [`DFC_WC_STRIDES*RULES-1:0] tile_rows;
   reg  [                RULES-1:0] match;
@@ -31,13 +35,13 @@ module dfc_wcam_segment (
   generate
     for (stride = 0; stride < `DFC_WC_STRIDES; stride = stride + 1) begin : g_stride
       dfc_ram_sp #(
-          .DEPTH(`DFC_WC_ROWS),
+          .DEPTH(ROWS),
           .WIDTH(RULES)
       ) u_tile (
           .clk  (clk),
           .en   (lookup | row_write),
           .we   (row_write),
-          .addr (row_write ? row : key[stride*NIBBLE_W+:NIBBLE_W]),
+          .addr (row_write ? row : key[stride*NIBBLE_W+:ROW_W]),
           .wdata(row_data[stride*RULES+:RULES]),
           .wmask(rule_mask),
           .rdata(tile_rows[stride*RULES+:RULES])
