@@ -178,7 +178,10 @@ dfc_stage and its units
 ``dfc_stage`` (parameters ``STAGE``, ``NUM_STAGES``, ``WC_RULES``,
 ``EX_BUCKETS``) takes ``in_valid``, ``in_upd``, ``in_meta``, ``in_hv``,
 ``in_cls``, ``in_ls`` and gives the same set ten cycles later, with ``ls``
-merged. A header looks up in this stage when it is valid, ``ls`` is active and
+merged. Its parameters ``WC_ROWS`` (rows of a segment tile) and ``GROUPS``
+(key build profiles per epoch) keep ``DFC_WC_ROWS`` and ``DFC_GROUPS`` in
+the design. Only reduced layout runs set them lower, and the tables then no
+longer classify as specified. A header looks up in this stage when it is valid, ``ls`` is active and
 ``ls`` names this stage. Otherwise the stage passes it through unchanged.
 
 ====================  ======================================  ============================
