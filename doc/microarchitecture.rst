@@ -181,8 +181,9 @@ dfc_stage and its units
 merged. Its parameters ``WC_ROWS`` (rows of a segment tile) and ``GROUPS``
 (key build profiles per epoch) keep ``DFC_WC_ROWS`` and ``DFC_GROUPS`` in
 the design. Only reduced layout runs set them lower, and the tables then no
-longer classify as specified. A header looks up in this stage when it is valid, ``ls`` is active and
-``ls`` names this stage. Otherwise the stage passes it through unchanged.
+longer classify as specified. A header looks up in this stage when it is
+valid, ``ls`` is active and ``ls`` names this stage. Otherwise the stage
+passes it through unchanged.
 
 ====================  ======================================  ============================
 Unit                  In (stage cycle)                        Out (stage cycle)
