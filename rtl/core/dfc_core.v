@@ -6,7 +6,10 @@ module dfc_core #(
     parameter DIRECTION  = 0,
     parameter NUM_STAGES = 4,
     parameter WC_RULES   = 1024,
-    parameter EX_BUCKETS = 1024
+    parameter EX_BUCKETS = 1024,
+    // Smaller values than the defaults serve reduced layout runs only
+    parameter WC_ROWS    = `DFC_WC_ROWS,
+    parameter GROUPS     = `DFC_GROUPS
 ) (
     input  wire                      clk,
     input  wire                      rst,
@@ -360,7 +363,9 @@ module dfc_core #(
           .STAGE     (stage),
           .NUM_STAGES(NUM_STAGES),
           .WC_RULES  (WC_RULES),
-          .EX_BUCKETS(EX_BUCKETS)
+          .EX_BUCKETS(EX_BUCKETS),
+          .WC_ROWS   (WC_ROWS),
+          .GROUPS    (GROUPS)
       ) u_stage (
           .clk            (clk),
           .rst            (rst),
