@@ -179,7 +179,8 @@ Frame KeepTest::make(int port, int kind, int* hole_beat) {
   if (keep[0] != 64 || keep[1] != 64 || keep[2] != 64) f.beat_bytes.assign(keep, keep + 3);
   if (kind == kUserError) f.error_beat = static_cast<int>(rng() % 2);
 
-  // Clear one to three tkeep bits of beat 0 past the headers, or anywhere in beat 1
+  // Clear one to three tkeep bits of beat 0 past the headers, or anywhere in beat 1. One beat 1
+  // in four keeps no byte at all, which is still a valid beat.
   *hole_beat = -1;
   if (kind == kHole) {
     *hole_beat = static_cast<int>(rng() % 2);
@@ -187,6 +188,7 @@ Frame KeepTest::make(int port, int kind, int* hole_beat) {
     const int holes = 1 + static_cast<int>(rng() % 3);
     for (int i = 0; i < holes; ++i)
       f.keep_clear[*hole_beat] |= uint64_t(1) << (low + static_cast<int>(rng() % (64 - low)));
+    if (*hole_beat == 1 && rng() % 4 == 0) f.keep_clear[1] = ~uint64_t(0);
   }
   return f;
 }
