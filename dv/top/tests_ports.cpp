@@ -178,6 +178,8 @@ Frame KeepTest::make(int port, int kind, int* hole_beat) {
   Frame f = bench_.make_frame(s);
   if (keep[0] != 64 || keep[1] != 64 || keep[2] != 64) f.beat_bytes.assign(keep, keep + 3);
   if (kind == kUserError) f.error_beat = static_cast<int>(rng() % 2);
+  if ((kind == kFirstPartly || kind == kWhole) && rng() % 4 == 0)
+    f.beat_gap = 1 + static_cast<int>(rng() % 3);
 
   // Clear one to three tkeep bits of beat 0 past the headers, or anywhere in beat 1. One beat 1
   // in four keeps no byte at all, which is still a valid beat.
