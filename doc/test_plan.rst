@@ -180,6 +180,7 @@ keep_window       On every tap at line rate, frames whose first or second beat i
                   partly kept or has ``tkeep`` holes and is not last, which are
                   frame errors, beside frames with ``tuser`` in the window, partly
                   kept last beats, a partly kept third beat and whole beats.
+                  Some frames leave a gap after their first beat.
                   Every frame hits a rule with a counter and a meter of its port.
                   The beats on the taps, the results, the counters, the
                   statistics and the interrupt bits are checked against the
