@@ -144,25 +144,39 @@ power_on          Power-on reset from random state, and frames in the first
 commit_both\_     Commit times with headers stamped T - 1 and T on different
 ports_below       ports, accepted in either order.
 counters_meters   Every packet on one counter and one meter at line rate, A, B,
-                  A patterns, reads with and without clear, the slow committed
-                  bucket case and a backward step of the time bus.
+                  A patterns, counter and meter reads under traffic, reads with
+                  and without clear, the slow committed bucket case and a
+                  backward step of the time bus. Both halves of every meter are
+                  read back at the end, and read unconfigured after a reset of
+                  the receive instance.
+meter_config\_    On both instances, a meter written and then read while 64-byte
+time              frames on both ports reach it, so headers fall on both sides
+                  of the write's slot with timestamps a few ns from the meter
+                  time it sets. The writes alternate a meter that turns red
+                  within a few frames with one that stays green, and every
+                  fourth disables the meter. Colors and both halves of every
+                  read are checked against the model.
 rss               RSS contexts, hash types, inner and outer tuples and the
                   indirection tables.
 length_true       Frames longer than the window whose IP length understates
-                  them must be counted and charged their true length.
+                  them must be counted and charged their true length. The
+                  buckets are read after each frame's charge.
 length_limits     Frames of 128 and 129 bytes of every length kind, non-IP and
                   9,000-byte frames, frames saturated at 16,383 bytes, error
                   flags after the window, long frames on both ports at once,
-                  and a sweep of the tlast across the 11-cycle lead, each meter
-                  and counter read back at the end.
+                  and a sweep of the tlast across the 12-cycle lead. The
+                  buckets are read after each charge, and each meter and
+                  counter is read back at the end.
 length_line_rate  Long frames of random length and length kind back to back at
                   line rate on one counter and one meter whose colors change,
-                  with counter reads and clears, then long frames beside
-                  64-byte frames on one meter with a read in every update slot,
-                  so reads and colors meet held updates in doubt.
+                  with counter and meter reads and clears, then long frames
+                  beside 64-byte frames on one meter with a counter read in
+                  every update slot and a meter read in every third, so reads
+                  and colors meet held updates in doubt.
 length_reset      Each instance reset while two updates are held, with tlast
                   in and after the reset, a long frame in the first cycle after
-                  it, counters read 0, and long frames again.
+                  it, counters read 0, meters read unconfigured, and long
+                  frames again.
 length_overdrive  Runs of one-beat frames that fill the header queues, each
                   followed by three-beat frames back to back on every port, so
                   headers that owe an end report wait behind a full queue.
@@ -219,16 +233,20 @@ replacements, flow inserts, deletes and
 retries of refused keys, default changes, commits with times in the past, a few
 microseconds ahead and at the time of a cycle in which a frame is started on
 both ports of the instance, RSS table
-writes, counter reads with and without clear, and port settings, which are
-written with the taps drained (see :doc:`known_issues`). Half of
+writes, counter reads with and without clear, meter writes and reads, and port
+settings, which are written with the taps drained (see :doc:`known_issues`).
+Every 2,000 cycles a meter that actions name is also written, because commits
+hold the ring for long stretches. Half of
 the frames are drawn from the rules and flows (the sample frame, a range edge or
 a near miss of one predicate), and the rest are random frames with tunnels,
 VLAN tags, IPv4 options, IPv6 extension headers, frames whose extension headers
 push L4 past the window, frame errors and gaps between the first two beats.
 Every result and completion is checked against the reference model. At the end
 every counter of the pools is read, some with clear, and read again, and the
-statistics and ``STASH_USED`` are compared. The meters have no read command, so
-each meter is checked through the color of every result that names it.
+statistics and ``STASH_USED`` are compared. Each meter is checked through the
+color of every result that names it, and both halves of every meter are read
+back at the end. A header that meets a meter write in flight may take either
+configuration, and the model follows both until later colors and reads decide.
 
 One frame in twenty is longer than the window, up to 9,000 bytes, and a few
 pass the 16,383-byte limit. A quarter of these carry an IP length field that
@@ -251,7 +269,7 @@ Update stress
 ``update_stress`` sets up a policy as ``random_policy`` does, with every stage
 filled to between 10% and 30%, and then keeps four commands queued on each
 ring for 30,000 cycles while both ports of both instances run at line rate.
-The commands are drawn from a deck of 22 operations that is shuffled again
+The commands are drawn from a deck of 23 operations that is shuffled again
 each time it runs out, so every order of two operations occurs:
 
 * wildcard bursts, rule deletes, a burst over a live row (VISIBLE), deletes
@@ -263,14 +281,14 @@ each time it runs out, so every order of two operations occurs:
   and deletes of keys never inserted,
 * LPM and range writes and deletes in tables that no template selects, with
   bad arguments now and then,
-* counter reads with and without clear, meter writes to meters that no action
-  names, RSS key and table writes to the contexts in use, with bad arguments
-  now and then,
+* counter reads with and without clear, meter writes (seven in ten to meters
+  that actions name) and meter reads of either half, RSS key and table writes
+  to the contexts in use, with bad arguments now and then,
 * commits, seven in ten of them at the time of a cycle in which a frame is
   started on both ports, and NOPs and unknown opcodes.
 
-Every result, completion and counter read is checked against the reference
-model, as in ``random_policy``, and the statistics at the end. In both tests
+Every result, completion, counter read and meter read is checked against the
+reference model, as in ``random_policy``, and the statistics at the end. In both tests
 each RSS result must also show a state of its context no older than the one
 the result before it showed, so a key or table write takes effect at one point
 in the header order. The test prints

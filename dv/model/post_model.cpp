@@ -368,13 +368,6 @@ void PostModel::on_completion(const Command& c, const Bits& got, uint64_t cycle,
   want->set_bits(DEF_CPL_DATA, got, DEF_CPL_DATA, 128);
 }
 
-bool PostModel::on_completion(const Command& c, const Bits& got, uint64_t cycle,
-                              int next_position, uint64_t) {
-  Bits want(256);
-  on_completion(c, got, cycle, next_position, &want);
-  return c.opcode == DEF_OP_CNT_READ && got.get(DEF_CPL_STATUS, 8) == DEF_ST_OK;
-}
-
 void PostModel::apply_write(const Write& w, std::vector<RssContext>* rss) const {
   const Bits& h = w.beats[0];
   if (w.opcode == DEF_OP_RSS_KEY) {

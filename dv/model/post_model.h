@@ -137,8 +137,6 @@ class PostModel {
   // headers before its slot are known
   void on_completion(const Command& c, const Bits& got, uint64_t cycle, int next_position,
                      Bits* want);
-  bool on_completion(const Command& c, const Bits& got, uint64_t cycle, int next_position,
-                     uint64_t time_ns);
 
   std::vector<PostOutcome> outcomes(const Result& base, const PostRequest& req, const Hv& hv,
                                     uint64_t issue, uint64_t ts, const FrameLength& frame,

@@ -162,6 +162,9 @@ void test_length_true(Bench& bench) {
         bench.inst[w]->send(f, s == 1 ? 1 : 0);
       }
       bench.run(kLongSpacing / 3);
+
+      // Read the buckets once the frame is charged, before the stream's next frame
+      for (int w = 0; w < 2; ++w) read_meter(bench, *bench.inst[w], kLengthStreams[s].meter, false);
     }
   bench.drain();
 
@@ -175,6 +178,10 @@ void test_length_true(Bench& bench) {
   }
   bench.drain();
   check_reads_settled(bench);
+  std::vector<int> meters[2];
+  for (int w = 0; w < 2; ++w)
+    for (const LengthStream& stream : kLengthStreams) meters[w].push_back(stream.meter);
+  read_back_meters(bench, meters);
 
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -366,6 +373,19 @@ void send_tallied(Bench& bench, Instance& in, int port, int stream, const Frame&
   in.send(f, port);
 }
 
+// Meters of the first streams, which load_streams configures
+std::vector<int> stream_meters(int streams) {
+  std::vector<int> meters;
+  for (int i = 0; i < streams; ++i) meters.push_back(kStreamBase + i);
+  return meters;
+}
+
+// Read the buckets of a stream's meter on both instances once its charges are made
+void read_charged_meter(Bench& bench, int stream) {
+  for (int w = 0; w < 2; ++w) read_meter(bench, *bench.inst[w], kStreamBase + stream, false);
+  bench.wait_until([&] { return rings_idle(bench); }, 100000, "the meter reads");
+}
+
 // Frames at the window's edge, long and saturated frames, and errors after the window
 
 const int kEdgeStream = 1;
@@ -397,6 +417,7 @@ void alone(Bench& bench, int stream, int length, int kind, std::map<int, StreamT
     send_tallied(bench, *bench.inst[w], port, stream, f, tallies);
   }
   bench.drain();
+  read_charged_meter(bench, stream);
 }
 
 void test_length_limits(Bench& bench) {
@@ -441,6 +462,7 @@ void test_length_limits(Bench& bench) {
     issue(bench, *bench.inst[w],
           mtr_config_command(kStreamBase + kSaturatedStream, limits_meter()));
   bench.drain();
+  read_charged_meter(bench, kSaturatedStream);
 
   // The error flag on the tlast beat, and on a beat after the window
   std::printf("frames with the error flag after the window\n");
@@ -452,6 +474,7 @@ void test_length_limits(Bench& bench) {
     send_tallied(bench, *bench.inst[w], 1, kErrorStream, f, tallies);
   }
   bench.drain();
+  read_charged_meter(bench, kErrorStream);
 
   // Both ports start a long frame in the same cycle, on one counter and one meter
   std::printf("long frames on both ports at once\n");
@@ -463,6 +486,7 @@ void test_length_limits(Bench& bench) {
             bench.make_frame(length_frame(kBothPortsStream, length, p ? kShortIpv6 : kShortIp)),
             tallies);
     bench.drain();
+    read_charged_meter(bench, kBothPortsStream);
   }
 
   // Sweep the tlast across the lead D before the result
@@ -489,6 +513,7 @@ void test_length_limits(Bench& bench) {
                    bench.make_frame(length_frame(kLeadStream, 64 * beats - 10, kShortIp)), tallies);
     }
     bench.drain();
+    read_charged_meter(bench, kLeadStream);
   }
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -503,6 +528,8 @@ void test_length_limits(Bench& bench) {
   for (int i = 0; i < kLimitStreams; ++i) streams.push_back(i);
   probe_meters(bench, streams, 130, tallies);
   read_back_counters(bench, used, tallies);
+  const std::vector<int> meters[2] = {stream_meters(kLimitStreams), stream_meters(kLimitStreams)};
+  read_back_meters(bench, meters);
 
   for (int w = 0; w < 2; ++w) {
     const Instance& in = *bench.inst[w];
@@ -559,6 +586,7 @@ void test_length_line_rate(Bench& bench) {
         Instance& in = *bench.inst[w];
         const CounterId c = used[w][read % used[w].size()];
         read_counter(bench, in, c, clear);
+        read_meter(bench, in, kStreamBase, read % 2);
         wait_ring(bench, in);
         if (clear) {
           cleared[w][counter_key(c)].packets += in.post.last_read_packets;
@@ -581,8 +609,10 @@ void test_length_line_rate(Bench& bench) {
       send_tallied(bench, in, 0, 0, random_long_frame(bench), tallies);
     for (int i = 0; i < 40 * frames; ++i)
       send_tallied(bench, in, 1, 0, bench.make_frame(length_frame(0, 64, kTrueIp)), tallies);
-    for (int i = 0; i < 6 * frames; ++i)
+    for (int i = 0; i < 6 * frames; ++i) {
       read_counter(bench, in, used[w][i % used[w].size()], false);
+      if (i % 3 == 0) read_meter(bench, in, kStreamBase, false);
+    }
   }
   bench.wait_until([&] { return macs_idle(bench) && rings_idle(bench); }, 100000,
                    "the mixed frames and reads");
@@ -590,6 +620,8 @@ void test_length_line_rate(Bench& bench) {
 
   probe_meters(bench, {0}, 250, tallies);
   read_back_counters(bench, used, tallies, cleared);
+  const std::vector<int> meters[2] = {stream_meters(1), stream_meters(1)};
+  read_back_meters(bench, meters);
   for (int w = 0; w < 2; ++w) {
     const Instance& in = *bench.inst[w];
     require(bench, in, in.post.known_at_lookup > 0, "a long frame known at lookup");
@@ -660,6 +692,9 @@ void test_length_reset(Bench& bench) {
     for (const CounterId& c : used[1 - victim]) read_counter(bench, other, c, false);
     wait_ring(bench, other);
     bench.drain();
+    std::vector<int> meters[2];
+    meters[victim] = stream_meters(2);
+    read_back_meters(bench, meters);
 
     // Reload and run long frames again
     used[victim] = load_streams(bench, in, 2, limits_meter());
@@ -677,6 +712,8 @@ void test_length_reset(Bench& bench) {
 
   probe_meters(bench, {0, 1}, 130, tallies);
   read_back_counters(bench, used, tallies);
+  const std::vector<int> meters[2] = {stream_meters(2), stream_meters(2)};
+  read_back_meters(bench, meters);
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
   print_length_figures(bench);
 }
@@ -727,6 +764,8 @@ void test_length_overdrive(Bench& bench) {
   bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
   bench.drain();
   check_reads_settled(bench);
+  const std::vector<int> meters[2] = {stream_meters(1), stream_meters(1)};
+  read_back_meters(bench, meters);
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
   print_length_figures(bench);
 }

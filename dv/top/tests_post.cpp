@@ -54,6 +54,34 @@ void read_counter(Bench& bench, Instance& in, const CounterId& c, bool clear) {
   issue(bench, in, cnt_read_command(c.bank, c.index, clear));
 }
 
+void read_meter(Bench& bench, Instance& in, int meter, bool config) {
+  issue(bench, in, mtr_read_command(meter, config));
+}
+
+void read_back_meters(Bench& bench, const std::vector<int>* meters) {
+  std::printf("meters read back\n");
+  uint64_t checked[2];
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    checked[w] = in.post.meter_reads_checked;
+    for (int m : meters[w]) {
+      read_meter(bench, in, m, true);
+      read_meter(bench, in, m, false);
+    }
+  }
+  bench.wait_until([&] { return rings_idle(bench); }, 100000, "the meter reads");
+  bench.drain();
+  check_reads_settled(bench);
+  for (int w = 0; w < 2; ++w) {
+    const Instance& in = *bench.inst[w];
+    const uint64_t done = in.post.meter_reads_checked - checked[w];
+    std::printf("  %s: %llu meter reads checked\n", in.name, static_cast<unsigned long long>(done));
+    if (done != 2 * meters[w].size())
+      bench.error(std::string(in.name) + ": " + std::to_string(2 * meters[w].size()) +
+                  " meter reads sent, " + std::to_string(done) + " checked");
+  }
+}
+
 bool macs_idle(Bench& bench) {
   for (int w = 0; w < 2; ++w)
     for (int p = 0; p < 2; ++p)
@@ -76,7 +104,8 @@ void print_post(Bench& bench) {
   for (int w = 0; w < 2; ++w) {
     const Instance& in = *bench.inst[w];
     std::printf("%s: %llu results, %llu metered (green %llu, yellow %llu, red %llu), %llu dropped "
-                "red, %llu RSS hashes, %llu counter reads checked\n",
+                "red, %llu RSS hashes, %llu counter reads checked, %llu meter reads checked (%llu "
+                "with more than one state allowed)\n",
                 in.name, static_cast<unsigned long long>(in.results),
                 static_cast<unsigned long long>(in.post.metered),
                 static_cast<unsigned long long>(in.post.colors[DEF_COLOR_GREEN]),
@@ -84,14 +113,16 @@ void print_post(Bench& bench) {
                 static_cast<unsigned long long>(in.post.colors[DEF_COLOR_RED]),
                 static_cast<unsigned long long>(in.post.meter_drops),
                 static_cast<unsigned long long>(in.post.rss_hashed),
-                static_cast<unsigned long long>(in.post.reads_checked));
+                static_cast<unsigned long long>(in.post.reads_checked),
+                static_cast<unsigned long long>(in.post.meter_reads_checked),
+                static_cast<unsigned long long>(in.post.meter_reads_in_doubt));
   }
 }
 
 void check_reads_settled(Bench& bench) {
   for (int w = 0; w < 2; ++w)
     if (bench.inst[w]->post.pending_reads())
-      bench.error(std::string(bench.inst[w]->name) + ": counter reads left unchecked");
+      bench.error(std::string(bench.inst[w]->name) + ": counter or meter reads left unchecked");
 }
 
 namespace {
@@ -125,6 +156,7 @@ const uint16_t kPortB = 2;
 const uint16_t kPortC = 3;
 const uint16_t kPortSlow = 4;
 const uint16_t kPortOther = 9;
+const std::vector<int> kUsedMeters = {kDefaultMeter, kMeterA, kMeterB, kMeterC, kSlowMeter};
 
 // Every header takes the group default unless its destination port selects meter A, B, C or
 // the slow meter. The receive instance counts once more in stage 1, where port C overrides
@@ -221,13 +253,14 @@ void offer_ports(Bench& bench, Instance& in, int port, int count, const std::vec
   }
 }
 
-// Run while reading counters every few hundred cycles, with and without clear
+// Run while reading counters every few hundred cycles, with and without clear, and a meter
 void run_with_reads(Bench& bench, const std::vector<CounterId>* used, int rounds) {
   for (int round = 0; round < rounds; ++round) {
     for (int w = 0; w < 2; ++w) {
       Instance& in = *bench.inst[w];
       const std::vector<CounterId>& list = used[w];
       read_counter(bench, in, list[round % list.size()], round % 3 == 2);
+      read_meter(bench, in, kUsedMeters[round % kUsedMeters.size()], round % 2);
     }
     bench.run(300 + bench.rng() % 200);
   }
@@ -325,14 +358,18 @@ void test_counters_meters(Bench& bench) {
   bench.wait_until([&] { return rings_idle(bench); }, 100000, "the final reads");
   bench.drain();
   check_reads_settled(bench);
+  const std::vector<int> meters[2] = {kUsedMeters, kUsedMeters};
+  read_back_meters(bench, meters);
 
-  std::printf("counters read 0 after a reset of the receive instance\n");
+  std::printf("counters read 0 and meters unconfigured after a reset of the receive instance\n");
   bench.check_stats(kReceive);
   bench.reset_instance(kReceive, 8);
   for (const CounterId& c : used[kReceive]) read_counter(bench, bench.rx(), c, false);
   wait_ring(bench, bench.rx());
   bench.drain();
   check_reads_settled(bench);
+  const std::vector<int> reset_meters[2] = {kUsedMeters, {}};
+  read_back_meters(bench, reset_meters);
 
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -341,6 +378,83 @@ void test_counters_meters(Bench& bench) {
         in.post.colors[DEF_COLOR_RED] == 0 || in.post.meter_drops == 0)
       bench.error(std::string(in.name) + ": the traffic did not reach every color and a red drop");
     if (w == kTransmit) bench.check_stats(w);
+  }
+  print_post(bench);
+}
+
+// Meter configuration time
+
+const int kTimedMeter = 600;
+const int kTimedRounds = 16;
+const uint16_t kPortTimed = 5;
+
+// A stingy meter turns red within a few frames and a generous one stays green a while, so the
+// colors show on which side of the write each header fell
+MeterConfig timed_meter(int round) {
+  if (round % 4 == 3) {
+    MeterConfig off;
+    return off;
+  }
+  if (round % 2 == 0) return meter(0.5, 1.0, 64, 200, round % 4 == 2, false);
+  return meter(8.0, 16.0, 3000, 6000, false, round % 3 == 0);
+}
+
+void test_meter_config_time(Bench& bench) {
+  bench.power_up();
+  std::printf("one rule naming the timed meter on each instance\n");
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    Driver& d = *in.driver;
+    d.define_group(0, 0, {F_DPORT}, {}, false);
+    Action a = counted(in.which == kReceive ? 0 : 2, 5, kTimedMeter);
+    a.fate = DFC_FATE_QUEUE;
+    a.queue = 50;
+    d.add_rule(0, 0, 1, {pred_value(F_DPORT, kPortTimed, 0xFFFF)}, a);
+    d.flush();
+    d.commit(bench.time_ns());
+    in.flush_driver();
+    issue(bench, in, mtr_config_command(kTimedMeter, timed_meter(1)));
+  }
+  for (int w = 0; w < 2; ++w) wait_ring(bench, *bench.inst[w]);
+  set_dscp_colors(bench);
+
+  // Write the meter while 64-byte frames on both ports reach it, and read it right behind the
+  // write, so headers fall on both sides of the write's slot with timestamps a few ns from the
+  // meter time it sets
+  uint64_t in_flight[2];
+  for (int w = 0; w < 2; ++w) in_flight[w] = bench.inst[w]->post.written_in_flight;
+  for (int round = 0; round < kTimedRounds; ++round) {
+    const MeterConfig cfg = timed_meter(round);
+    std::printf("round %d: meter %s under line-rate traffic\n", round,
+                cfg.enable ? "written" : "disabled");
+    for (int w = 0; w < 2; ++w)
+      for (int p = 0; p < 2; ++p) offer_ports(bench, *bench.inst[w], p, 80, {kPortTimed});
+    bench.run(40 + bench.rng() % 60);
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      issue(bench, in, mtr_config_command(kTimedMeter, cfg));
+      read_meter(bench, in, kTimedMeter, false);
+      read_meter(bench, in, kTimedMeter, true);
+    }
+    bench.wait_until([&] { return macs_idle(bench); }, 100000, "the timed frames");
+    bench.drain();
+    const std::vector<int> meters[2] = {{kTimedMeter}, {kTimedMeter}};
+    read_back_meters(bench, meters);
+  }
+
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    const uint64_t met = in.post.written_in_flight - in_flight[w];
+    std::printf("%s: %llu headers met the meter with its write in flight, %llu meter reads "
+                "checked, %llu of them answerable by more than one state\n",
+                in.name, static_cast<unsigned long long>(met),
+                static_cast<unsigned long long>(in.post.meter_reads_checked),
+                static_cast<unsigned long long>(in.post.meter_reads_in_doubt));
+    if (met == 0) bench.error(std::string(in.name) + ": no header met a meter write in flight");
+    if (in.post.colors[DEF_COLOR_GREEN] == 0 || in.post.colors[DEF_COLOR_YELLOW] == 0 ||
+        in.post.colors[DEF_COLOR_RED] == 0)
+      bench.error(std::string(in.name) + ": the traffic did not reach every color");
+    bench.check_stats(w);
   }
   print_post(bench);
 }
@@ -497,6 +611,8 @@ void test_rss(Bench& bench) {
 bool run_post_test(Bench& bench, const std::string& name) {
   if (name == "counters_meters")
     test_counters_meters(bench);
+  else if (name == "meter_config_time")
+    test_meter_config_time(bench);
   else if (name == "rss")
     test_rss(bench);
   else

@@ -23,6 +23,11 @@ Action counted(int bank, int index, int meter_index);
 // Send a command whose writes the post-section model follows
 void issue(Bench& bench, Instance& in, Command c);
 void read_counter(Bench& bench, Instance& in, const CounterId& c, bool clear);
+void read_meter(Bench& bench, Instance& in, int meter, bool config);
+
+// Read both halves of every meter of each instance once the traffic has drained, which the
+// model checks exactly
+void read_back_meters(Bench& bench, const std::vector<int>* meters);
 void wait_ring(Bench& bench, Instance& in);
 bool rings_idle(Bench& bench);
 bool macs_idle(Bench& bench);

@@ -73,6 +73,23 @@ void RandomPolicy::post_command(Side& side, const Command& c) {
   side.in->flush_driver();
 }
 
+void RandomPolicy::write_meter(Side& side, int meter, const MeterConfig& cfg) {
+  post_command(side, mtr_config_command(meter, cfg));
+  if (std::find(side.meters.begin(), side.meters.end(), meter) != side.meters.end())
+    ++side.meter_writes;
+}
+
+void RandomPolicy::read_meter(Side& side, int meter, bool config) {
+  post_command(side, mtr_read_command(meter, config));
+  ++side.meter_reads;
+}
+
+// A meter that actions name, mostly, or a spare one
+int RandomPolicy::any_meter(Side& side) {
+  const std::vector<int>& list = chance(70) ? side.meters : side.spare_meters;
+  return list[static_cast<size_t>(pick(static_cast<int>(list.size())))];
+}
+
 // Keep the state an RSS write leaves its context in
 void RandomPolicy::note_rss_write(Side& side, const Command& c) {
   if ((c.opcode != DEF_OP_RSS_KEY && c.opcode != DEF_OP_RSS_TABLE) || c.expected.status != DEF_ST_OK)
@@ -243,14 +260,10 @@ void RandomPolicy::configure_post(Side& side) {
       side.spare_meters.push_back(m);
   }
   for (int m = 0; m < 4; ++m) {
-    MeterConfig cfg;
+    MeterConfig cfg = line_rate_meter();
     cfg.enable = true;
     cfg.aware = m == 2;
     cfg.drop_red = m == 3 || chance(20);
-    cfg.cir = static_cast<uint32_t>((1 + pick(8)) << kTokenFraction);
-    cfg.pir = cfg.cir + static_cast<uint32_t>((1 + pick(8)) << kTokenFraction);
-    cfg.cbs = static_cast<uint32_t>(500 + pick(4000));
-    cfg.pbs = cfg.cbs + static_cast<uint32_t>(pick(4000));
     post_command(side, mtr_config_command(side.meters[m], cfg));
   }
 
@@ -273,6 +286,19 @@ void RandomPolicy::configure_post(Side& side) {
     bench_.write(in.which, DFC_REG_DSCP_COLOR(i), value);
     in.post.dscp_color[i] = value;
   }
+}
+
+// Rates and bursts that give every color at line rate
+MeterConfig RandomPolicy::line_rate_meter() {
+  MeterConfig cfg;
+  cfg.enable = !chance(10);
+  cfg.aware = chance(30);
+  cfg.drop_red = chance(30);
+  cfg.cir = static_cast<uint32_t>((1 + pick(8)) << kTokenFraction);
+  cfg.pir = cfg.cir + static_cast<uint32_t>((1 + pick(8)) << kTokenFraction);
+  cfg.cbs = static_cast<uint32_t>(500 + pick(4000));
+  cfg.pbs = cfg.cbs + static_cast<uint32_t>(pick(4000));
+  return cfg;
 }
 
 Action RandomPolicy::random_action(Side& side, int stage) {
@@ -500,6 +526,20 @@ void RandomPolicy::add_flow(Side& side, int stage, int group) {
   side.targets.push_back(t);
 }
 
+bool RandomPolicy::retry_refused_flow(Side& side) {
+  if (side.refused.empty() || !side.deleted_since_refusal || !chance(50)) return false;
+  Driver& d = *side.in->driver;
+  Flow f = side.refused.back();
+  side.refused.pop_back();
+  d.add_flow(f.stage, f.group, f.values, random_action(side, f.stage));
+  ++side.retries;
+  if (d.out.back().expected.status == DEF_ST_OK)
+    side.flows.push_back(f);
+  else
+    side.refused.push_back(f);
+  return true;
+}
+
 // A flow whose two buckets both fall in the region of the stage. Its five-tuple is drawn at
 // random into a sample frame that reaches the region group, so the flow is hit when it is
 // still reached after the draw.
@@ -648,21 +688,14 @@ void RandomPolicy::churn_step(Side& side) {
     }
   } else if (op < 38) {
     // Exact inserts: region flows, flows of other groups, or a retry of a refused key
-    if (!side.refused.empty() && side.deleted_since_refusal && chance(50)) {
-      Flow f = side.refused.back();
-      side.refused.pop_back();
-      d.add_flow(f.stage, f.group, f.values, random_action(side, f.stage));
-      ++side.retries;
-      if (d.out.back().expected.status == DEF_ST_OK)
-        side.flows.push_back(f);
-      else
-        side.refused.push_back(f);
-    } else if (chance(60)) {
-      add_region_flow(side, pick(in.stages));
-    } else {
-      const int stage = pick(in.stages);
-      const std::vector<int>& list = side.groups[stage];
-      add_flow(side, stage, list[static_cast<size_t>(pick(static_cast<int>(list.size())))]);
+    if (!retry_refused_flow(side)) {
+      if (chance(60)) {
+        add_region_flow(side, pick(in.stages));
+      } else {
+        const int stage = pick(in.stages);
+        const std::vector<int>& list = side.groups[stage];
+        add_flow(side, stage, list[static_cast<size_t>(pick(static_cast<int>(list.size())))]);
+      }
     }
     in.flush_driver();
   } else if (op < 46) {
@@ -727,6 +760,10 @@ void RandomPolicy::churn_step(Side& side) {
     post_command(side, rss_table_command(side.contexts[static_cast<size_t>(pick(4))], 16 * pick(8), queues));
   } else if (op < 94) {
     read_stash(side);
+  } else if (op < 97) {
+    write_meter(side, any_meter(side), line_rate_meter());
+  } else if (op < 99) {
+    read_meter(side, any_meter(side), chance(50));
   } else {
     in.driver->nop();
     in.flush_driver();
@@ -945,7 +982,8 @@ void RandomPolicy::report() {
                 "replacements, %zu flows, %llu flow deletes, %llu region inserts, %zu refused, "
                 "%llu retries, commits %llu past %llu ahead %llu at a frame time, %llu counter "
                 "reads, %llu counter reads checked, %llu metered, %llu RSS hashes, stash high %d, "
-                "%llu headers allowed either epoch\n",
+                "%llu headers allowed either epoch, %llu writes of named meters, %llu headers on "
+                "a meter with its write in flight, %llu meter reads sent, %llu checked\n",
                 in.name, static_cast<unsigned long long>(in.results),
                 static_cast<unsigned long long>(side.bursts),
                 static_cast<unsigned long long>(side.single_inserts),
@@ -961,7 +999,12 @@ void RandomPolicy::report() {
                 static_cast<unsigned long long>(in.post.reads_checked),
                 static_cast<unsigned long long>(in.post.metered),
                 static_cast<unsigned long long>(in.post.rss_hashed), in.core.stash_high,
-                static_cast<unsigned long long>(in.uncertain_epochs));
+                static_cast<unsigned long long>(in.uncertain_epochs),
+                static_cast<unsigned long long>(side.meter_writes),
+                static_cast<unsigned long long>(in.post.written_in_flight),
+                static_cast<unsigned long long>(side.meter_reads),
+                static_cast<unsigned long long>(in.post.meter_reads_checked));
+    if (!side.meter_writes) bench_.error(std::string(in.name) + ": no named meter was written");
   }
 }
 
@@ -1054,10 +1097,30 @@ void RandomPolicy::final_checks() {
           post_command(side_[w], cnt_read_command(b, index, pass == 0 && chance(50)));
     wait_rings(200000);
   }
+
+  // Both halves of every meter, named or spare
+  uint64_t checked[2];
+  for (int w = 0; w < 2; ++w) {
+    Side& side = side_[w];
+    checked[w] = side.in->post.meter_reads_checked;
+    for (const std::vector<int>* list : {&side.meters, &side.spare_meters})
+      for (int m : *list) {
+        read_meter(side, m, true);
+        read_meter(side, m, false);
+      }
+  }
+  wait_rings(200000);
   bench_.drain();
-  for (int w = 0; w < 2; ++w)
-    if (bench_.inst[w]->post.pending_reads())
-      bench_.error(std::string(bench_.inst[w]->name) + ": counter reads left unchecked");
+  for (int w = 0; w < 2; ++w) {
+    const Side& side = side_[w];
+    const size_t sent = 2 * (side.meters.size() + side.spare_meters.size());
+    const uint64_t done = side.in->post.meter_reads_checked - checked[w];
+    std::printf("%s: %llu meter reads at the end checked of %zu\n", side.in->name,
+                static_cast<unsigned long long>(done), sent);
+    if (done != sent) bench_.error(std::string(side.in->name) + ": meter reads at the end unchecked");
+    if (side.in->post.pending_reads())
+      bench_.error(std::string(side.in->name) + ": counter or meter reads left unchecked");
+  }
   report();
   for (int w = 0; w < 2; ++w) bench_.check_stats(w);
 }
@@ -1072,8 +1135,19 @@ void RandomPolicy::run() {
   const uint64_t churn = full_ ? 60000 : 10000;
   std::printf("random commands for %llu cycles from cycle %llu\n",
               static_cast<unsigned long long>(churn), static_cast<unsigned long long>(bench_.cycle));
+  // Commits hold the ring for long stretches, so a meter that actions name is also written at
+  // fixed intervals, whatever the churn draws
   const uint64_t end = bench_.cycle + churn;
+  uint64_t next_meter_write = bench_.cycle;
   while (bench_.cycle < end) {
+    if (bench_.cycle >= next_meter_write) {
+      for (int w = 0; w < 2; ++w) {
+        Side& side = side_[w];
+        const int m = side.meters[static_cast<size_t>(pick(static_cast<int>(side.meters.size())))];
+        write_meter(side, m, line_rate_meter());
+      }
+      next_meter_write += kMeterWriteInterval;
+    }
     for (int w = 0; w < 2; ++w)
       if (side_[w].in->ring.queue.size() < 3) churn_step(side_[w]);
     run_for(16);

@@ -18,6 +18,7 @@ const int kMaxRuleRows = 24;
 const int kSamples = 600;
 const int kCounterPool = 6;
 const int kSegmentRules = 64;
+const uint64_t kMeterWriteInterval = 2000;
 
 // A failed mover search reads every bucket of a closed region, so the region is kept small
 const int kRegionBuckets = 4;
@@ -27,8 +28,8 @@ enum StressOp {
   OP_BURST, OP_RULE_DELETE, OP_BURST_VISIBLE, OP_DELETE_MISSING, OP_SEGMENT_REPLACE,
   OP_SPARE_SWAP, OP_PROFILE, OP_DEFAULT, OP_FLOW_INSERT, OP_REGION_INSERT, OP_FLOW_DELETE,
   OP_LPM_WRITE, OP_LPM_DELETE, OP_RANGE_WRITE, OP_RANGE_DELETE, OP_COUNTER_READ,
-  OP_COUNTER_CLEAR, OP_METER_CONFIG, OP_RSS_KEY, OP_RSS_TABLE, OP_COMMIT, OP_BAD_OPCODE,
-  OP_COUNT
+  OP_COUNTER_CLEAR, OP_METER_CONFIG, OP_METER_READ, OP_RSS_KEY, OP_RSS_TABLE, OP_COMMIT,
+  OP_BAD_OPCODE, OP_COUNT
 };
 
 // Fields a wildcard template may hold. Class fields have their prefixes declared up front.
@@ -115,7 +116,9 @@ struct Side {
   std::vector<Managed> managed;
   std::vector<int> counters[4];
   std::vector<int> meters;
-  std::vector<int> spare_meters;  // named by no action, so they may be written under traffic
+  std::vector<int> spare_meters;  // named by no action
+  uint64_t meter_writes = 0;      // of meters that actions name, under traffic
+  uint64_t meter_reads = 0;
   std::vector<int> contexts;
   std::vector<int> region_groups;  // by stage
   int region_buckets = 0;
@@ -173,6 +176,7 @@ class RandomPolicy {
   void declare_prefixes(Side& side);
   void define_groups(Side& side);
   void configure_post(Side& side);
+  MeterConfig line_rate_meter();
   Action random_action(Side& side, int stage);
 
   // Rules and flows
@@ -187,11 +191,18 @@ class RandomPolicy {
   void write_managed(Side& side, Managed& m, bool replace);
   void add_flow(Side& side, int stage, int group);
   bool add_region_flow(Side& side, int stage);
+
+  // Insert the last refused flow again, at times once a region flow has been deleted. True when
+  // it was tried.
+  bool retry_refused_flow(Side& side);
   void fill_regions(const int* flows);
 
   // Commands and traffic
   void post_command(Side& side, const Command& c);
   void note_rss_write(Side& side, const Command& c);
+  void write_meter(Side& side, int meter, const MeterConfig& cfg);
+  void read_meter(Side& side, int meter, bool config);
+  int any_meter(Side& side);
   void check_rss_order(Side& side, const Expected& e, const Result& got);
   void commit(Side& side, int kind);
   void churn_step(Side& side);

@@ -18,8 +18,8 @@ const char* const kOpNames[OP_COUNT] = {
     "segment replace", "spare swap",  "profile",            "default",
     "flow insert",   "region insert", "flow delete",        "LPM write",
     "LPM delete",    "range write",   "range delete",       "counter read",
-    "counter clear", "meter config",  "RSS key",            "RSS table",
-    "commit",        "bad opcode"};
+    "counter clear", "meter config",  "meter read",         "RSS key",
+    "RSS table",     "commit",        "bad opcode"};
 
 // Class-code tables that no template of the policy selects, so their entries change no result
 const int kFreeTables[] = {0, 3, 4, 5, 11};
@@ -143,16 +143,7 @@ void RandomPolicy::stress_step(Side& side) {
       break;
     }
     case OP_FLOW_INSERT:
-      if (!side.refused.empty() && side.deleted_since_refusal && chance(50)) {
-        Flow f = side.refused.back();
-        side.refused.pop_back();
-        d.add_flow(f.stage, f.group, f.values, random_action(side, f.stage));
-        ++side.retries;
-        if (d.out.back().expected.status == DEF_ST_OK)
-          side.flows.push_back(f);
-        else
-          side.refused.push_back(f);
-      } else {
+      if (!retry_refused_flow(side)) {
         const std::vector<int>& list = side.groups[stage];
         add_flow(side, stage, list[static_cast<size_t>(pick(static_cast<int>(list.size())))]);
       }
@@ -226,9 +217,18 @@ void RandomPolicy::stress_step(Side& side) {
       cfg.pir = static_cast<uint32_t>(rng_());
       cfg.cbs = chance(10) ? 0 : static_cast<uint32_t>(1 + pick(100000));
       cfg.pbs = static_cast<uint32_t>(1 + pick(100000));
-      const int meter =
-          side.spare_meters[static_cast<size_t>(pick(static_cast<int>(side.spare_meters.size())))];
-      post_command(side, mtr_config_command(meter, cfg));
+      write_meter(side, any_meter(side), chance(50) ? cfg : line_rate_meter());
+      break;
+    }
+    case OP_METER_READ: {
+      // Or one with an index bit past 1,023 set, which is refused
+      if (chance(10)) {
+        Command c = mtr_read_command(any_meter(side), chance(50));
+        c.beats[0].set(DEF_CMD_MTR_METER + 10 + pick(6), 1, 1);
+        post_command(side, c);
+        break;
+      }
+      read_meter(side, any_meter(side), chance(50));
       break;
     }
     case OP_RSS_KEY: {
