@@ -1,7 +1,7 @@
 // Instance reset in mid-traffic
 
+#include <algorithm>
 #include <cstdio>
-#include <cstring>
 #include <set>
 
 #include "bench.h"
@@ -14,6 +14,7 @@ namespace {
 const int kCountedGroup = 5;
 const CounterId kCounter = {0, 77};
 const int kMeter = 12;
+// Tags after the reset start far from those before it, so a stale completion cannot match
 const int kFirstTagAfterReset = 0x4000;
 const int kSpanLead = 8;       // cycles before the reset in which a frame is started across it
 const int kWindowLead = 80;    // cycles of back-to-back frames before the reset
@@ -116,12 +117,12 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   const int write_phase = static_cast<int>(bench.rng() % 3);
   const Register after_read = kReadAfter[bench.rng() % 3];
 
-  // Frames that must get exactly one result after the reset
+  // Track the frames started after the reset
   std::set<int> after_ids;
   std::map<int, int> results_of;
   in.on_result = [&](const Expected& e, const Result&) { ++results_of[e.frame_id]; };
 
-  // Counted and metered port 1 traffic, and register state to be cleared
+  // Count and meter port 1, and set registers
   std::printf("counter %d/%d and meter %d on the port 1 default of both instances\n", kCounter.bank,
               kCounter.index, kMeter);
   for (int w = 0; w < 2; ++w) count_port1(bench, *bench.inst[w], true);
@@ -132,7 +133,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   std::printf("%s %s reads 0x%08x before the reset\n", in.name, after_read.name, read_before);
   if (read_before == 0) bench.error(std::string(in.name) + ": the register read after the reset is 0 before it");
 
-  // Traffic and bursts on both instances
+  // Start traffic and bursts
   throttle_ring(bench);
   TrafficMix mix;
   mix.max_length = 400;
@@ -145,7 +146,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   in.ring.ready_percent = 0;
   bench.run(200 + bench.rng() % 200);
 
-  // Plan the reset, and drive the victim's taps back to back up to it
+  // Plan the reset and pack the taps
   const uint64_t first = bench.cycle + kWindowLead + bench.rng() % 16;
   const uint64_t last = first + static_cast<uint64_t>(reset_cycles) - 1;
   std::printf("%s reset from cycle %llu to %llu (%d cycles), write phase %d\n", in.name,
@@ -157,7 +158,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
     in.mac[p].paced = false;
   }
 
-  // Short multi-beat commands, so that one is cut whatever the bursts are doing
+  // Queue short commands to cut
   for (int m = 0; m < 4; ++m)
     issue(bench, in, mtr_config_command(20 + m, meter(1.0, 2.0, 2000, 4000, false, false)));
 
@@ -168,11 +169,11 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
     const uint64_t c = bench.cycle;
     for (int p = 0; p < 2; ++p) feed_across(bench, in.mac[p], in, p, first, last);
 
-    // Stop the ring between two beats of a command
+    // Stop the ring inside a command
     if (c + kCutLead >= first && in.ring.beats_taken() > 0 && !in.ring.presenting())
       in.ring.valid_percent = 0;
 
-    // Register requests left without their responses
+    // Leave register requests unanswered
     if (c + kAxilLead == first) {
       start_write(in.axil, DFC_REG_DSCP_COLOR(2), kDscpBefore, write_phase == 2 ? 1000000 : 0,
                   write_phase == 0 ? 1000000 : 0);
@@ -183,7 +184,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
     if (*in.pins.cpl_tvalid) completion_held = true;
   }
 
-  // What the reset must find in flight
+  // Check what is in flight
   if (in.ring.beats_taken() == 0)
     bench.error(std::string(in.name) + ": the reset cut no command in the middle of its beats");
   if (in.ring.waiting.empty())
@@ -203,7 +204,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
               in.ring.beats_taken(), in.ring.waiting.size(), in.axil.aw_done, in.axil.w_done,
               in.axil.ar_done);
 
-  // Reset, with the taps still running into its last cycle
+  // Reset with the taps running
   in.in_reset = true;
   in.ring.reset();
   in.ring.queue.clear();
@@ -218,8 +219,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
     bench.step();
   }
 
-  // A frame start on each port, a command beat and a register read and write in the first cycle
-  // after the reset
+  // Start transfers right after the reset
   in.in_reset = false;
   const uint64_t after = bench.cycle;
   for (int p = 0; p < 2; ++p) {
@@ -249,7 +249,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
               static_cast<unsigned long long>(after), static_cast<int>(in.ring.waiting.size()),
               in.axil.aw_done, in.axil.w_done, in.axil.ar_done);
 
-  // Responses to the requests after the reset, and to the other instance's
+  // Check the register responses
   bench.wait_until([&] { return in.axil.read_done && in.axil.write_done; }, 2000,
                    "the register requests after the reset");
   std::printf("  %s %-12s 0x%08x after the reset\n", in.name, after_read.name, in.axil.rdata);
@@ -264,7 +264,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   in.axil.ready_percent = 70;
   other.axil.ready_percent = 70;
 
-  // The other instance kept going
+  // Check the other instance ran on
   bench.run(static_cast<uint64_t>(in.latency) + 200);
   std::printf("%s during the reset: %llu results, %llu completions\n", other.name,
               static_cast<unsigned long long>(other.results - other_results),
@@ -274,7 +274,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   if (other.ring.completions == other_completions)
     bench.error(std::string(other.name) + ": no completion while the other instance was reset");
 
-  // Registers and statistics hold only what came after the reset
+  // Check registers and statistics
   in.check_start_latency = true;
   for (int p = 0; p < 2; ++p) in.mac[p].paced = true;
   for (int p = 0; p < 2; ++p) offer(bench, in, p, 60, mix);
@@ -292,7 +292,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
       bench.error(std::string(in.name) + ": a frame started in the first cycle after the reset has " +
                   std::to_string(results_of[id]) + " results");
 
-  // Counter and meter named again without configuring the meter, which reads unconfigured
+  // Reload the policy, leaving the meter unconfigured
   std::printf("%s policy loaded again, with the meter left unconfigured\n", in.name);
   configure_ports(bench, victim);
   load_policy(bench, in);
@@ -306,6 +306,12 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   for (int w = 0; w < 2; ++w) read_counter(bench, *bench.inst[w], kCounter, false);
   bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
   bench.drain();
+
+  // Read back the meters
+  std::vector<int> meters[2];
+  meters[victim] = {kMeter, 20, 21, 22, 23};
+  meters[1 - victim] = {kMeter};
+  read_back_meters(bench, meters);
   check_reads_settled(bench);
   in.on_result = nullptr;
   print_traffic(bench);
