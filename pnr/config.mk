@@ -31,6 +31,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = $(DFC_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 
+# Repair hold to 20 ps beyond the hold time. Repair works on estimated wires,
+# and after detailed routing an input port of resolve_rx was left 6.2 ps short.
+export HOLD_SLACK_MARGIN = 20
+
 # Threads of one run
 export NUM_CORES = 4
 
