@@ -18,8 +18,8 @@ FIELDS = [
     ("setup_tns_wc_ps", float, "TNS WC (ps)"),
     ("hold_wns_bc_ps", float, "Hold WNS BC (ps)"),
     ("hold_tns_bc_ps", float, None),
-    ("setup_wns_bc_ps", float, None),
-    ("hold_wns_wc_ps", float, None),
+    ("setup_wns_bc_ps", float, "WNS BC (ps)"),
+    ("hold_wns_wc_ps", float, "Hold WNS WC (ps)"),
     ("unrouted_nets", int, "Unrouted"),
     ("route_drc", int, "DRC"),
     ("antenna_nets", int, "Antenna"),
@@ -205,6 +205,9 @@ def main():
     if partial:
         print("report: levels that did not finish, at the last step with metrics")
         print_table(["Level", "Step"] + [title for _, _, title in STEP_FIELDS], partial)
+    skipped = [level for level in sizes if level not in args.levels_run]
+    if skipped:
+        print(f"report: not run in this call: {' '.join(skipped)}")
     if status:
         print("report: layout FAILED")
     else:
