@@ -64,7 +64,7 @@ pnr:
 # SYNTH_MEM_LIMIT (GB), which is what one step may use on a 24 GB machine.
 SYNTH_BLOCK_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= 2
-SYNTH_JOBS ?= 4
+SYNTH_JOBS ?= 6
 SYNTH_MEM_LIMIT ?= 20
 SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS) \
 	--jobs $(SYNTH_JOBS) --mem-limit $(SYNTH_MEM_LIMIT)
