@@ -27,14 +27,6 @@ elab:
 	$(SYNTH) lint --top $(TOP) $(ELAB_FLAGS) -f $(TOP_F)
 	@echo "elab: $(TOP) passed"
 
-# Synthesize one module flat at the slow corner, such as a level of the layout
-SYNTH_DIR ?= $(BUILD)/synth-unit
-
-synth-unit:
-	@test -f $(TOP_F) || { echo "synth-unit: $(TOP_F) is missing"; exit 1; }
-	@test -f $(SDC) || { echo "synth-unit: $(SDC) is missing"; exit 1; }
-	tools/synth.sh $(TOP) $(TOP_F) $(SDC) $(SYNTH_DIR) $(JOBS)
-
 # Print the tool versions
 tool-versions:
 	@poppy --version
@@ -63,6 +55,7 @@ pnr:
 # hold level by level. Steps run side by side while their memory fits in
 # SYNTH_MEM_LIMIT (GB), which is what one step may use on a 24 GB machine.
 SYNTH_BLOCK_DIR ?= $(BUILD)/synth
+SYNTH_TOP ?= dfc_top
 SYNTH_THREADS ?= 2
 SYNTH_JOBS ?= 6
 SYNTH_MEM_LIMIT ?= 20
@@ -70,7 +63,7 @@ SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads 
 	--jobs $(SYNTH_JOBS) --mem-limit $(SYNTH_MEM_LIMIT)
 
 synth:
-	$(SYNTH_BLOCK) --steps synth,time,hold,repair,table
+	$(SYNTH_BLOCK) --top $(SYNTH_TOP) --steps synth,time,hold,repair,table
 
 # Prove every block's netlist against its RTL, one proof at a time. The
 # budget is wall time for one proof, with room for a loaded machine.
