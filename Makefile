@@ -16,7 +16,7 @@ MACROS := $(basename $(notdir $(MACRO_MODELS)))
 TOP_HARNESS ?=
 -include dv/top/top.mk
 
-.PHONY: all ci lint elab test mutants formal synth synth-unit equiv gate-sim top-harness tool-versions clean
+.PHONY: all ci lint elab test mutants formal synth equiv gate-sim top-harness tool-versions clean
 
 all: ci
 
