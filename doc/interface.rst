@@ -710,7 +710,9 @@ registers take their reset values. RAM contents are never assumed, because
 visibility bits and written flags in flops guard every RAM. While in reset,
 ``s_cmd`` and the AXI4-Lite channels are not ready, the taps accept nothing and
 no output is valid. A transfer in the first cycle after reset is handled
-normally.
+normally. An AXI4-Lite read or write whose response was not yet given when
+the reset came gets no response, so the AXI4-Lite master must be reset with
+the instance, as the command ring must restart at a command boundary.
 
 Each tap keeps following ``tvalid`` and ``tlast`` during its instance's reset.
 A frame that spans the reset is ignored to its ``tlast``, and a frame that
