@@ -8,7 +8,8 @@ failures are reported as known and do not fail the target.
 Features not built yet
 ----------------------
 
-* The equivalence check of a routed netlist is not built. The whole of
+* Routed netlists are proved equal to their RTL only level by level in
+  ``make pnr``, because no layout level holds ``dfc_top``. The whole of
   ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
   of memory after 10 minutes 46 seconds in mapping), so ``make synth-block``
   synthesizes it block by block and stitches the netlists.
@@ -17,16 +18,13 @@ Features not built yet
   timer fits its netlist with the segment models in 8 GB. Its 255 ps
   (``make synth-block``) are therefore not comparable with the 63 ps that
   synthesis gives each core.
-* ``make pnr`` has levels for the wildcard segment, the receive and transmit
-  stages and the transmit core. The receive core and ``dfc_top`` have no
-  layout level, so the block as a whole has not been laid out (see
-  ``pnr/README.rst``). The transmit core level (``core_tx``) has never run,
-  because it places the abstract of ``stage_tx``, which has not finished.
-* The four receive stages are four different netlists, because ``STAGE`` is
-  a parameter that reaches the units only as a compare constant. One hard
-  macro cannot serve all four, so ``make pnr`` lays out stage 0 alone as the
-  receive stage. A stage-number input tied off in ``dfc_core`` would let one
-  macro serve every receive stage.
+* ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
+  ``dfc_stage`` and the transmit ``dfc_core`` flat at reduced table sizes.
+  ``dfc_top`` has no level, because it has no size parameters. The reduced
+  stage and core still hold about 600,000 and 1.2 million cells, because the
+  segment rows, the keybuild group profiles, the compress tables and, through
+  ``dfc_core``, the counters and meters have no size parameters
+  (``pnr/README.rst``).
 
 Missed or partly measured targets
 ---------------------------------
@@ -64,43 +62,10 @@ Missed or partly measured targets
   not keep.
 * Hold is not timed on the stitched netlists, and the power figures of
   ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
-* The receive stage (``stage_rx`` of ``make pnr``) has not been laid out
-  in three attempts. The first two were stopped by the kernel's
-  out-of-memory killer in global placement, at 6.1 and 6.3 GB. The third, on
-  the RTL of ``5476037``, was stopped by hand in detailed placement to leave
-  the memory to the transmit stage. After placement and resizing it has
-  1,179,680 cells and misses setup by 2,367 ps (TNS -7,228 ns, ideal clock),
-  with 17,703 endpoints failing.
-* The transmit stage (``stage_tx``) has not been laid out in two attempts.
-  The first missed setup by 3,949 ps after placement, on the row write from
-  ``upd_data`` to the segments, and was stopped. The second, on the RTL of
-  ``5476037`` with the row write registered beside the segments, was killed
-  by the out-of-memory killer at 9.7 GB in the timing repair after the clock
-  tree. After detailed placement it has 738,506 cells and misses setup by
-  2,236 ps (TNS -9,290 ns, ideal clock), with 11,281 endpoints failing. After
-  the clock tree 6,511 endpoints fail (WNS -1,554 ps).
-* In ``stage_tx`` the synchronous reset reaches every flop with a reset from
-  the ``rst`` port in one cycle, and misses by 2,236 ps after placement,
-  because the repair after placement buffers it as long chains. A reset
-  distributed through a few register stages, or a buffer tree built like a
-  clock tree, would be needed.
-* In ``stage_tx`` the hit outputs of the wildcard segments reach the
-  lowest-hit encoder and ``wc_index_reg`` through about 25 and 18 buffers
-  and miss by 1,523 ps, because the placement by wirelength puts the encoder
-  far from the segments. The encoder needs to be kept beside the segment
-  columns, or its inputs registered.
-* The clock tree of ``stage_tx`` has 577 ps of skew (latency 814 to
-  1,391 ps) across its die of 1,030 um square at a placement density of
-  0.60, and 280 ps at 0.30.
-* The stages cannot be routed as floorplanned. In two diagnostic runs of
-  ``stage_tx`` without timing repair, global routing had 6.9 and 6.5 million
-  tracks of overflow, with about 1.1 million gcell edges short of tracks,
-  before its extra iterations, which were stopped, at placement densities of 0.60 and 0.30. The segment's abstract blocks M1 to M6 over the
-  whole macro, so horizontal wires must pass the 24 um gaps between the
-  segments, and each row write group drives 1,536 bits of row data into six
-  segments. With signals allowed on M8 the overflow fell to 1.2 million
-  tracks, with 0.21 million gcell edges short, so M8 alone is not enough. The
-  segment pins need to face the logic, or the gaps need to be far wider.
+* The bottom-up layout with the wildcard segments as hard macros was set
+  aside. Its stages did not route over the segment abstracts, which block M1
+  to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
+  and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
@@ -274,23 +239,22 @@ Weaknesses
   copies stay equal from any state in which the matched registers agree, not
   from reset alone.
 
-* Hold repair adds 22,892 buffers to the wildcard segment (18% of its
-  cells), mostly on the row-write data. Every segment input is given the
-  30 ps minimum delay of a flop with no logic in front. Since the row write
-  is registered beside each group of segments, the row data in the stage
-  also comes straight from flops, so this budget is no longer pessimistic.
+* Each layout level is timed alone, with a minimum input delay of 30 ps
+  against a clock that reaches its own flops only through its clock tree, so
+  hold repair puts a delay chain as deep as the tree's insertion delay on
+  every input port. Within a parent the launching flops share the tree, so
+  these buffers are an artefact of the unit levels, and they swell the cell
+  counts of ``pnr/README.rst`` (``dfc_result`` has 919 cells after layout
+  and 394 after synthesis).
+* The unit levels take the unit row of ``syn/dfc_top.sdc`` (625 ps) as the
+  maximum delay of every port outside the block port groups, because no
+  budget file has been written from the stitched timing of the parents.
 * The layout's power figures are taken at the slow corner with the default
   switching activity, because no activity from simulation is read. They are
   not a measure of the power under traffic.
-* Global placement of the stages leaves out the router's own route checks
-  and places by wirelength alone, because with them it did not finish in
-  55 minutes. Congestion is therefore first seen by the global router.
-* The power grid of a level that places the stage (``core_tx``) reaches the
-  stage's M7 supply pins from new M8 straps. That grid has never been built.
-* The power grid of a stage leaves some vias out between the M5 straps and
-  the M4 supply pins of the SRAM macros (warning PDN-0110), where a strap
-  only touches the edge of a pin. The grid has not been checked for opens or
-  IR drop at the macros.
+* The power grid of every layout level is the platform's own, which reaches
+  the SRAM macros' M4 supply pins from M5. It has not been checked for opens
+  or IR drop at the macros.
 
 * The unit models of the ``update`` testbench sit behind real register hops
   and take each op at its marker, but they apply it in the cycle they take
