@@ -419,10 +419,11 @@ std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostReque
 
   // Meter colors and red drops, each with the meter states that give it
   std::map<int, std::vector<MeterBranch>> by_outcome;
+  std::set<int> near_write;
   if (req.mtr_v) {
     int length = static_cast<int>(hv_get(hv, DEF_HV_FRAME_LEN, 2));
     if (known_length(frame, issue)) length = std::min(frame.bytes, kLengthLimit);
-    meter_colors(req.mtr, issue, ts, length, pre_color(hv), &by_outcome, error);
+    meter_colors(req.mtr, issue, ts, length, pre_color(hv), &by_outcome, &near_write, error);
   } else {
     by_outcome[2 * DEF_COLOR_NONE];
   }
@@ -440,6 +441,7 @@ std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostReque
       PostOutcome o;
       o.meter = req.mtr_v ? req.mtr : -1;
       o.meter_drop = drop;
+      o.near_write = near_write.count(entry.first) > 0;
       o.branches = entry.second;
       o.result = base;
       o.result.color = color;
@@ -464,6 +466,7 @@ std::vector<PostOutcome> PostModel::outcomes(const Result& base, const PostReque
       for (PostOutcome& known : out)
         if (!merged && known.result.bits() == o.result.bits()) {
           for (const MeterBranch& b : o.branches) add_branch(&known.branches, b);
+          known.near_write = known.near_write || o.near_write;
           merged = true;
         }
       if (!merged) out.push_back(o);
@@ -525,25 +528,26 @@ void PostModel::take_writes(int meter, const MeterBranch& b, uint64_t x, size_t 
 // buckets, one placed before it is lost with the old ones, and a disabled meter takes none.
 void PostModel::configure(const MeterBranch& b, const MeterWrite& w, uint64_t slot,
                           uint64_t time_ns, std::vector<MeterBranch>* out) const {
-  MeterBranch fresh;
-  fresh.cfg = w.cfg;
+  MeterBranch start;
+  start.cfg = w.cfg;
   if (!w.cfg.enable) {
-    out->push_back(fresh);
+    out->push_back(start);
     return;
   }
-  fresh.state.tc = static_cast<uint64_t>(w.cfg.cbs) << kTokenFraction;
-  fresh.state.tp = static_cast<uint64_t>(w.cfg.pbs) << kTokenFraction;
-  fresh.state.time = time_ns;
+  start.state.tc = static_cast<uint64_t>(w.cfg.cbs) << kTokenFraction;
+  start.state.tp = static_cast<uint64_t>(w.cfg.pbs) << kTokenFraction;
+  start.state.time = time_ns;
+  start.fresh = true;
   std::vector<MeterCharge> doubtful;
   for (const MeterCharge& c : b.waiting) {
     if (c.first > slot)
-      fresh.waiting.push_back(c);
+      start.waiting.push_back(c);
     else if (c.first + kHeldSpread >= slot)
       doubtful.push_back(c);
   }
   doubtful.resize(std::min(doubtful.size(), kChargesInDoubt));
   for (uint64_t subset = 0; subset < (uint64_t(1) << doubtful.size()); ++subset) {
-    MeterBranch next = fresh;
+    MeterBranch next = start;
     for (size_t k = 0; k < doubtful.size(); ++k)
       if ((subset >> k) & 1) next.waiting.push_back(doubtful[k]);
     sort_charges(&next.waiting);
@@ -600,7 +604,7 @@ void PostModel::take_charges(const MeterBranch& b, uint64_t x, std::vector<Meter
 // Color one header in every meter state in doubt, keyed by twice the color plus the red drop
 void PostModel::meter_colors(int meter, uint64_t issue, uint64_t ts, int length, int pre,
                              std::map<int, std::vector<MeterBranch>>* by_outcome,
-                             std::string* error) {
+                             std::set<int>* near_write, std::string* error) {
   size_t branches = 0;
   bool in_doubt = false;
   bool written = false;
@@ -615,10 +619,14 @@ void PostModel::meter_colors(int meter, uint64_t issue, uint64_t ts, int length,
       take_charges(w, issue, &charged, &in_doubt, &charge_error);
       if (!charge_error.empty()) *error = "meter " + std::to_string(meter) + " has " + charge_error;
       for (MeterBranch& next : charged) {
+        const uint64_t time = next.state.time;
+        const bool near = next.fresh && ts + kNearWrite >= time && ts <= time + kNearWrite;
         int color = DEF_COLOR_NONE;
         if (next.cfg.enable) color = meter_packet(next.cfg, next.state, ts, length, pre);
         const bool drop = color == DEF_COLOR_RED && next.cfg.drop_red;
         if (next.next_write >= writes) next.after = 0;
+        if (next.state.time != time) next.fresh = false;
+        if (near && next.cfg.enable) near_write->insert(2 * color + drop);
         if (add_branch(&(*by_outcome)[2 * color + drop], next)) ++branches;
       }
     }
@@ -656,6 +664,7 @@ void PostModel::apply(const PostOutcome& o, const PostRequest& req, const Hv& hv
       ++colors[o.result.color];
     }
     if (o.meter_drop) ++meter_drops;
+    if (o.near_write) ++near_write_time;
   }
   if (o.result.rss_v) ++rss_hashed;
 

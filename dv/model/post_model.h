@@ -23,6 +23,7 @@ const int kTokenFraction = 24;
 const uint64_t kElapsedLimit = (uint64_t(1) << 40) - 1;
 const uint64_t kSkewLimit = 1000;
 const int kLengthLimit = 16383;
+const uint64_t kNearWrite = 10;  // ns
 
 // Cycles by which a frame's tlast must precede its header's result for the header to be counted
 // and colored with the true length
@@ -100,6 +101,7 @@ struct MeterBranch {
   std::vector<MeterCharge> waiting;
   size_t next_write = 0;
   uint64_t after = 0;  // that write's slot comes after this cycle
+  bool fresh = false;  // the meter time is still the one a write set
 };
 
 // Configuration write of one meter, kept in command order
@@ -116,6 +118,7 @@ struct PostOutcome {
   Result result;
   int meter = -1;
   bool meter_drop = false;
+  bool near_write = false;  // stamped within kNearWrite of the time a write set
   std::vector<MeterBranch> branches;
 };
 
@@ -170,6 +173,7 @@ class PostModel {
   uint64_t meter_reads_checked = 0;
   uint64_t meter_reads_in_doubt = 0;  // reads that more than one meter state could answer
   uint64_t written_in_flight = 0;     // headers on a meter whose write was in flight
+  uint64_t near_write_time = 0;       // headers stamped within kNearWrite of a fresh write
   uint64_t metered = 0;
   uint64_t colors[4] = {0, 0, 0, 0};
   uint64_t meter_drops = 0;
@@ -250,7 +254,8 @@ class PostModel {
                     bool* in_doubt, std::string* error);
   bool take_charge(const MeterConfig& cfg, MeterState& st, const MeterCharge& c);
   void meter_colors(int meter, uint64_t issue, uint64_t ts, int length, int pre,
-                    std::map<int, std::vector<MeterBranch>>* by_outcome, std::string* error);
+                    std::map<int, std::vector<MeterBranch>>* by_outcome,
+                    std::set<int>* near_write, std::string* error);
   void keep_snapshot(int meter, uint64_t issue);
   void check_meter_read(const MeterRead& r, std::vector<std::string>* errors);
 

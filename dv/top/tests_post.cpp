@@ -422,7 +422,11 @@ void test_meter_config_time(Bench& bench) {
   // write, so headers fall on both sides of the write's slot with timestamps a few ns from the
   // meter time it sets
   uint64_t in_flight[2];
-  for (int w = 0; w < 2; ++w) in_flight[w] = bench.inst[w]->post.written_in_flight;
+  uint64_t near[2];
+  for (int w = 0; w < 2; ++w) {
+    in_flight[w] = bench.inst[w]->post.written_in_flight;
+    near[w] = bench.inst[w]->post.near_write_time;
+  }
   for (int round = 0; round < kTimedRounds; ++round) {
     const MeterConfig cfg = timed_meter(round);
     std::printf("round %d: meter %s under line-rate traffic\n", round,
@@ -445,12 +449,14 @@ void test_meter_config_time(Bench& bench) {
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
     const uint64_t met = in.post.written_in_flight - in_flight[w];
-    std::printf("%s: %llu headers met the meter with its write in flight, %llu meter reads "
-                "checked, %llu of them answerable by more than one state\n",
-                in.name, static_cast<unsigned long long>(met),
-                static_cast<unsigned long long>(in.post.meter_reads_checked),
-                static_cast<unsigned long long>(in.post.meter_reads_in_doubt));
+    const uint64_t close = in.post.near_write_time - near[w];
+    std::printf("%s: %llu headers met the meter with its write in flight, %llu were stamped "
+                "within %llu ns of the time a write set\n",
+                in.name, static_cast<unsigned long long>(met), static_cast<unsigned long long>(close),
+                static_cast<unsigned long long>(kNearWrite));
     if (met == 0) bench.error(std::string(in.name) + ": no header met a meter write in flight");
+    if (close == 0)
+      bench.error(std::string(in.name) + ": no header was stamped close to a write's time");
     if (in.post.colors[DEF_COLOR_GREEN] == 0 || in.post.colors[DEF_COLOR_YELLOW] == 0 ||
         in.post.colors[DEF_COLOR_RED] == 0)
       bench.error(std::string(in.name) + ": the traffic did not reach every color");
