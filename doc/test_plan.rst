@@ -155,7 +155,8 @@ time              frames on both ports reach it, so headers fall on both sides
                   time it sets. The writes alternate a meter that turns red
                   within a few frames with one that stays green, and every
                   fourth disables the meter. Colors and both halves of every
-                  read are checked against the model.
+                  read are checked against the model, and each instance must
+                  color headers stamped within 10 ns of a write's time.
 rss               RSS contexts, hash types, inner and outer tuples and the
                   indirection tables.
 length_true       Frames longer than the window whose IP length understates
