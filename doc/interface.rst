@@ -354,10 +354,10 @@ Opcode   Name         Beats  Arguments (beat 0 unless said)
 0x41     EX_DELETE    2      as EX_INSERT, action ignored
 0x50     COMMIT       1      time T [127:64]
 0x60     CNT_READ     1      bank [65:64], index [83:72], clear [88]
-0x61     MTR_CONFIG   2      meter [73:64], aware [80], drop red [81], enable [82];
+0x61     MTR_CONFIG   2      meter [79:64], aware [80], drop red [81], enable [82];
                              beat 1 holds CIR [31:0], PIR [63:32], CBS [95:64],
                              PBS [127:96]
-0x62     MTR_READ     1      meter [73:64], config [80]
+0x62     MTR_READ     1      meter [79:64], config [80]
 0x70     RSS_KEY      3      context [69:64], hash type [79:72]; beats 1 and 2 hold
                              the 40-byte key, first key byte at beat 1 [7:0]
 0x71     RSS_TABLE    2      context [69:64], first entry [78:72] (a multiple of 16);
@@ -443,12 +443,13 @@ MTR_CONFIG
   Sets a meter's rates in bytes per nanosecond as unsigned fixed point with 24
   fraction bits, and its burst sizes in bytes. Both buckets start full, and the
   meter takes the time given in `Counters and meters`_. With ``enable`` 0 the
-  meter is unconfigured and gives color none. BAD_ARG if a burst size is 0
-  while enabled.
+  meter is unconfigured and gives color none. BAD_ARG if the meter index is
+  1,024 or more (any of bits 79:74 set), or if a burst size is 0 while
+  enabled.
 
 MTR_READ
-  Returns one meter. BAD_ARG if any of bits 79:74 is set, which is a meter
-  index of 1,024 or more. With ``config`` 1 the completion holds the meter's
+  Returns one meter. BAD_ARG if the meter index is 1,024 or more, as for
+  MTR_CONFIG. With ``config`` 1 the completion holds the meter's
   configuration, and with ``config`` 0 its buckets and its time. Tokens are
   bytes with 24 fraction bits. A meter that is not enabled, including one
   never configured, reads as all zeros. The read is ordered among the headers

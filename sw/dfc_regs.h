@@ -124,6 +124,10 @@
 #define DFC_ARG_MTR_METER    64
 #define DFC_ARG_MTR_CONFIG   80
 
+/* Meter index of MTR_CONFIG and MTR_READ: 16 bits, BAD_ARG from DFC_MTR_METERS up */
+#define DFC_ARG_MTR_METER_BITS 16
+#define DFC_MTR_METERS         1024u
+
 /* Burst rule beats: value and mask in the odd beat, action in the even beat */
 #define DFC_BURST_VALUE 0
 #define DFC_BURST_MASK  96

@@ -206,16 +206,25 @@ module dfc_update_checker #(
     $error("read op %0d of target %0d carries a mask or data it does not use", upd_op, upd_target);
   end
 
-  // Commands in arrival order
-  logic [23:0] order_q      [$];
-  logic [23:0] pending_head;
+  // Commands in arrival order, with a flag for a meter index of 1,024 or more
+  logic [24:0] order_q      [$];
+  logic [24:0] pending_head;
+  logic [24:0] beat_head;
+  logic [ 7:0] beat_opcode;
   logic        cmd_start;
   logic        cpl_fire;
   logic        order_ok;
   logic        head_valid;
-  logic [23:0] head_entry;
+  logic [24:0] head_entry;
 
   assign cpl_fire = m_cpl_tvalid && m_cpl_tready;
+  assign beat_opcode = s_cmd_tdata[`DFC_CMD_OPCODE+:8];
+  assign beat_head = {
+    ((beat_opcode == `DFC_OP_MTR_CONFIG) || (beat_opcode == `DFC_OP_MTR_READ)) &&
+        (|s_cmd_tdata[`DFC_CMD_MTR_CONFIG-1:`DFC_CMD_MTR_METER+`DFC_UPD_MTR_METER_W]),
+    s_cmd_tdata[`DFC_CMD_TAG+:16],
+    beat_opcode
+  };
   assign order_ok = head_valid && (m_cpl_tdata[`DFC_CPL_OPCODE+:8] == head_entry[7:0]) &&
       (m_cpl_tdata[`DFC_CPL_TAG+:16] == head_entry[23:8]);
 
@@ -226,12 +235,10 @@ module dfc_update_checker #(
     end else begin
       if (s_cmd_tvalid && s_cmd_tready) begin
         if (cmd_start) begin
-          pending_head = {s_cmd_tdata[`DFC_CMD_TAG+:16], s_cmd_tdata[`DFC_CMD_OPCODE+:8]};
+          pending_head = beat_head;
         end
         if (s_cmd_tlast) begin
-          order_q.push_back(
-              cmd_start ? {s_cmd_tdata[`DFC_CMD_TAG+:16],
-                                         s_cmd_tdata[`DFC_CMD_OPCODE+:8]} : pending_head);
+          order_q.push_back(cmd_start ? beat_head : pending_head);
         end
         cmd_start <= s_cmd_tlast;
       end
@@ -249,6 +256,17 @@ module dfc_update_checker #(
     failures++;
     dfc_check_pkg::count_failure();
     $error("completion out of order or without a command");
+  end
+
+  // A meter command beyond the last meter is refused
+  a_meter_index :
+  assert property (@(posedge clk) disable iff (rst)
+      cpl_fire && head_valid && head_entry[24] |->
+      (m_cpl_tdata[`DFC_CPL_STATUS+:8] != `DFC_ST_OK))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("meter command with an index of 1,024 or more completed OK");
   end
 
   // Nothing but burst rows and actions between a commit's arm and its view copy

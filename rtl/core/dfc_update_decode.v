@@ -47,7 +47,7 @@ module dfc_update_decode #(
   localparam PROFILE_BITS = 3 * `DFC_CMD_W;
   localparam QUEUE_DEPTH = 4;
 
-  // A meter index of 1,024 or more sets one of the bits between the index and the config flag
+  // Both meter commands take a 16-bit index, so 1,024 or more sets one of bits 79:74
   localparam METER_INDEX_END = `DFC_CMD_MTR_METER + `DFC_UPD_MTR_METER_W;
   localparam METER_INDEX_TOP = `DFC_CMD_MTR_CONFIG - 1;
 
@@ -269,7 +269,7 @@ module dfc_update_decode #(
             arg_bad = 1'b1;
           end
         end
-        `DFC_OP_MTR_READ: begin
+        `DFC_OP_MTR_CONFIG, `DFC_OP_MTR_READ: begin
           if (|s_cmd_tdata[METER_INDEX_TOP:METER_INDEX_END]) begin
             arg_bad = 1'b1;
           end

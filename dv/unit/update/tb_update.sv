@@ -1097,6 +1097,7 @@ module tb_update;
       end
       `DFC_OP_EX_INSERT: return action_bad(beats[1][223:128], stage);
       `DFC_OP_MTR_CONFIG: begin
+        if (b0[79:74] != 0) return 1;
         if (b0[82] && ((beats[1][95:64] == 0) || (beats[1][127:96] == 0))) return 1;
       end
       `DFC_OP_MTR_READ: if (b0[79:74] != 0) return 1;
@@ -2465,6 +2466,14 @@ module tb_update;
     expect_status(beats, `DFC_ST_BAD_BEATS, "meter with tlast early");
     cmd_mtr_config(beats, 7, 1, 1, 0, random_rates());
     expect_status(beats, `DFC_ST_OK, "disabled meter with rates");
+
+    // Meter indices of 1,024 and above, which must leave meters 0 and 7 alone
+    cmd_mtr_config(beats, 0, 0, 0, 1, random_rates());
+    beats[0][`DFC_CMD_MTR_METER+10] = 1'b1;
+    expect_status(beats, `DFC_ST_BAD_ARG, "meter configuration of index 1024");
+    cmd_mtr_config(beats, 7, 0, 0, 1, random_rates());
+    beats[0][`DFC_CMD_MTR_CONFIG-1] = 1'b1;
+    expect_status(beats, `DFC_ST_BAD_ARG, "meter configuration of an index above 1024");
 
     // Meter reads of the configuration and of the buckets
     for (int read_config = 0; read_config < 2; read_config++) begin
