@@ -707,10 +707,12 @@ Reset
 A reset clears the instance's control state: tables read empty, counters read
 0, meters are unconfigured, the epoch is 0, no commit is pending, the header
 queues are empty, the sequence numbers and statistics restart, and the
-registers take their reset values. RAM contents are never assumed, because
-visibility bits and written flags in flops guard every RAM. While in reset,
-``s_cmd`` and the AXI4-Lite channels are not ready, the taps accept nothing and
-no output is valid. A transfer in the first cycle after reset is handled
+registers take their reset values. Every RSS context has hash type 0, so a
+header with fate RSS gets hash 0 and ``rss_v`` 0 until RSS_KEY writes the
+context, and every indirection entry reads as queue 0 until RSS_TABLE writes
+it. RAM contents are never assumed, because visibility bits and written flags
+in flops guard every RAM. While in reset, ``s_cmd`` and the AXI4-Lite channels
+are not ready, the taps accept nothing and no output is valid. A transfer in the first cycle after reset is handled
 normally. An AXI4-Lite read or write whose response was not yet given when
 the reset came gets no response, so the AXI4-Lite master must be reset with
 the instance, as the command ring must restart at a command boundary.
