@@ -1902,7 +1902,13 @@ module tb_update;
 
   // Tests
 
-  task automatic apply_reset(int cycles_high, bit nop_first = 0);
+  // Commands that apply_reset can present in the first cycle after the reset
+  localparam int FIRST_NONE = 0;
+  localparam int FIRST_NOP = 1;
+  localparam int FIRST_BAD_OPCODE = 2;
+  localparam int FIRST_COMMIT = 3;
+
+  task automatic apply_reset(int cycles_high, int first_command = FIRST_NONE);
     beat_t beats[$];
     @(posedge clk);
     rst <= 1'b1;
@@ -1923,17 +1929,30 @@ module tb_update;
       events_err[i]   = 0;
       expected_err[i] = 0;
     end
-    if (nop_first) begin
-      cmd_nop(beats);
-      expect_status(beats, `DFC_ST_OK, "NOP in the first cycle after reset");
-    end
+    case (first_command)
+      FIRST_NOP: begin
+        cmd_nop(beats);
+        expect_status(beats, `DFC_ST_OK, "NOP in the first cycle after reset");
+      end
+      FIRST_BAD_OPCODE: begin
+        cmd_nop(beats);
+        beats[0][7:0] = 8'h02;
+        expect_status(beats, `DFC_ST_BAD_OPCODE, "unknown opcode in the first cycle after reset");
+      end
+      FIRST_COMMIT: begin
+        cmd_commit(beats, time_ns);
+        expect_status(beats, `DFC_ST_OK, "commit in the first cycle after reset");
+      end
+      default: begin
+      end
+    endcase
     repeat (cycles_high) begin
       @(posedge clk);
       if (s_cmd_tready || m_cpl_tvalid) fail("port ready or valid in reset");
     end
     rst <= 1'b0;
     reset_cycle = cycle + 1;
-    if (nop_first) begin
+    if (first_command != FIRST_NONE) begin
       @(negedge clk);
       checks++;
       if (!(s_cmd_tvalid && s_cmd_tready)) fail("command not taken in the first cycle after reset");
@@ -2666,11 +2685,24 @@ module tb_update;
     if (completions != seen) fail("completion given after a reset of one cycle");
     compare_events("reset of one cycle");
 
-    // A command presented in the first cycle after reset
-    apply_reset(3, 1);
-    drain();
+    // A command presented in the first cycle after a reset of one cycle and of
+    // four, each taken once and completed once
+    for (int length = 0; length < 4; length += 3) begin
+      for (int first = FIRST_NOP; first <= FIRST_COMMIT; first++) begin
+        seen = completions;
+        apply_reset(length, first);
+        drain();
+        repeat (50) @(posedge clk);
+        checks++;
+        if (completions != seen + 1) begin
+          fail($sformatf("%0d completions for command kind %0d after a reset of %0d cycles",
+                         completions - seen, first, length + 1));
+        end
+        compare_events($sformatf("command kind %0d after a reset of %0d cycles", first,
+                                 length + 1));
+      end
+    end
     compare_tables("after resets");
-    compare_events("after resets");
     gap_percent   = 10;
     stall_percent = 20;
   endtask
