@@ -34,6 +34,7 @@ export CORE_ASPECT_RATIO = 1
 # Repair hold to 20 ps beyond the hold time. Repair works on estimated wires,
 # and after detailed routing an input port of resolve_rx was left 6.2 ps short.
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(DFC_PNR_DIR)/repair_hold.tcl
 
 # Threads of one run
 export NUM_CORES = 4
