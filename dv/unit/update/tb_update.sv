@@ -2163,6 +2163,12 @@ module tb_update;
     end
     cmd_lpm_write(beats, 0, 0, 8, 2, 128'h0800);
     expect_status(beats, `DFC_ST_VISIBLE, "LPM rewrite");
+
+    // Query the entry right behind the write that made it visible
+    cmd_lpm_write(beats, 2, 9, 1, 1, 0);
+    expect_status(beats, `DFC_ST_OK, "LPM write ahead of its rewrite");
+    cmd_lpm_write(beats, 2, 9, 1, 1, 0);
+    expect_status(beats, `DFC_ST_VISIBLE, "LPM rewrite right behind the write");
     cmd_lpm_delete(beats, 0, 31);
     expect_status(beats, `DFC_ST_MISSING, "LPM delete of an empty entry");
     cmd_lpm_delete(beats, 0, 0);
@@ -2225,6 +2231,14 @@ module tb_update;
     end
     cmd_burst(beats, 0, 0, 63, 1);
     expect_status(beats, `DFC_ST_VISIBLE, "burst into a visible rule");
+
+    // Query the rules right behind the burst that made them visible, in the last stage
+    cmd_burst(beats, NUM_STAGES - 1, SEGMENTS - 2, 0, 64);
+    expect_status(beats, `DFC_ST_OK, "full burst ahead of an overlapping one");
+    cmd_burst(beats, NUM_STAGES - 1, SEGMENTS - 2, 0, 1);
+    expect_status(beats, `DFC_ST_VISIBLE, "burst right behind an overlapping one");
+    cmd_burst(beats, NUM_STAGES - 1, SEGMENTS - 2, 63, 1);
+    expect_status(beats, `DFC_ST_VISIBLE, "burst into the last rule right behind");
     cmd_burst(beats, 0, SEGMENTS, 0, 1);
     expect_status(beats, `DFC_ST_BAD_ARG, "segment out of range");
     cmd_burst(beats, 0, 20, 0, 1);
