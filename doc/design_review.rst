@@ -10,7 +10,8 @@ S1 to S6 from a second one, rows T1 to T4 from the timing of the whole
 block and a review of the code, and rows P1 to P5 from the review of the
 floorplan changes (registered reset copies, the registered time bus and the
 registered segment boundary). Row P5 was found while the reset copies were
-being designed.
+being designed, and rows P6 to P12 by a second reading of the same plan. Where
+a row's fault was not in the design as built, its Fix column says why.
 
 .. list-table::
    :header-rows: 1
@@ -270,3 +271,74 @@ being designed.
      - The ``core`` unit test (a one-cycle reset with a result due one to
        four cycles later, at four slot phases) and ``reset_pulse_rx`` and
        ``reset_pulse_tx``.
+   * - P6
+     - A one-cycle reset, and a command beat taken into the empty input slice
+       in the first cycle after it. If the tail ignored the engine's ready
+       but not the slice's valid, the beat would be taken twice.
+     - medium
+     - Not in the design. The update engine masks both sides of the
+       handshake between the input slice and the decoder in the same cycles,
+       so the beat is taken once, two cycles later. No unit behind the ports
+       pops a queue of a port-facing unit.
+     - The ``update`` unit test (a NOP, an unknown opcode and a COMMIT in the
+       first cycle after a one-cycle and a four-cycle reset, each with exactly
+       one completion), ``reset_pulse_rx`` and ``reset_pulse_tx``.
+   * - P7
+     - A command taken in the first cycle after a reset whose completion or
+       commit request reaches its port-facing unit within the tail would be
+       dropped, and the ring would hang.
+     - medium
+     - Not in the design. The decoder sees the beat two cycles after the
+       reset falls at the earliest, and the first completion or commit
+       request follows two cycles after that, past the tail.
+     - The ``update`` unit test cases of P6, the engine checker's assertion
+       that no dropped completion belongs to a command taken after the reset,
+       and the commit tail property of the ingress proof.
+   * - P8
+     - A register on the unit copy samples a level held on a group copy a
+       cycle after the tail, so the registers read a stale stash count after
+       a short reset and ``STASH_HIGH`` keeps it.
+     - medium
+     - Not in the design. The stash and its count are on the exact table's
+       unit copy and reach the registers with no register in between, and
+       only the table visibility sits on group copies.
+     - ``stash_stages`` and the reset tests, with the stash counts read after
+       each reset.
+   * - P9
+     - A wildcard burst's visibility write is still on its way to the stage
+       when the next burst checks the same rules through the visibility
+       query, so the second burst overwrites a visible rule.
+     - medium
+     - Not in the design. The engine's transfer is the unit's own accept at
+       its marker, the visibility is written at the end of that cycle, and
+       the next command's query reads it four cycles later.
+     - The ``update`` unit test (two overlapping bursts back to back in the
+       last stage and a repeated LPM_WRITE, both expecting VISIBLE), and
+       ``update_stress``.
+   * - P10
+     - MTR_READ refused a meter field with bits 79:74 set while MTR_CONFIG
+       configured the meter at the index modulo 1,024.
+     - low
+     - Both commands take the meter index from bits 79:64 and give BAD_ARG
+       at 1,024 or more.
+     - The ``update`` unit test (indices 1,024 and above) and ``cmd_errors``.
+   * - P11
+     - An RSS table write of a command cut by the reset reaches the RAM in the
+       first cycle of the reset copy, and the specification did not say what
+       an RSS context reads after reset.
+     - low
+     - The RAM write is harmless because the context's written flag and hash
+       type sit on a group copy that clears a cycle after the last such
+       write. Every other RAM written from an update op has the same order.
+       The specification now says that an RSS context reads hash type 0 and
+       queue 0 until it is written.
+     - The ``rss`` unit test (headers on contexts not yet written, and a reset
+       with a table write in flight).
+   * - P12
+     - An AXI4-Lite read or write cut by the reset gets no response, which the
+       specification did not say.
+     - low
+     - The specification says so, and that the AXI4-Lite master must be reset
+       with the instance.
+     - Not tested, because a master that is reset with the instance sees no
+       transaction in flight.
