@@ -302,8 +302,8 @@ a row's fault was not in the design as built, its Fix column says why.
      - Not in the design. The stash and its count are on the exact table's
        unit copy and reach the registers with no register in between, and
        only the table visibility sits on group copies.
-     - ``stash_stages`` and the reset tests, with the stash counts read after
-       each reset.
+     - The registers checker (stash levels read as 0 in the tail), and
+       ``stash_stages`` for the counts in normal operation.
    * - P9
      - A wildcard burst's visibility write is still on its way to the stage
        when the next burst checks the same rules through the visibility
