@@ -707,7 +707,8 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
       return c;
 
     case DEF_OP_MTR_CONFIG:
-      if (h.get(82, 1) && (beats[1].get(64, 32) == 0 || beats[1].get(96, 32) == 0))
+      if (h.get(74, 6) ||
+          (h.get(82, 1) && (beats[1].get(64, 32) == 0 || beats[1].get(96, 32) == 0)))
         c.status = DEF_ST_BAD_ARG;
       return c;
 

@@ -525,6 +525,7 @@ void test_cmd_errors(Bench& bench) {
     raw(in, DFC_OP_EX_INSERT, 0, 2, 3);
     raw(in, DFC_OP_WC_BURST, 0, 5, 3, [](Command& c) { c.beats[0].set(80, 7, 2); });
     raw(in, DFC_OP_COMMIT, 0, 3, 3);
+    raw(in, DFC_OP_MTR_READ, 0, 2, 2);
 
     // Arguments
     raw(in, DFC_OP_PROFILE, 0, 4, 4, [](Command& c) { c.beats[1].set(8 * 3, 8, 176); });
@@ -587,6 +588,8 @@ void test_cmd_errors(Bench& bench) {
       c.beats[0].set(128, 64, 1);
     });
     raw(in, DFC_OP_WC_SEGSWAP, 0, 1, 1, [&](Command& c) { c.beats[0].set(72, 5, nseg); });
+    raw(in, DFC_OP_MTR_CONFIG, 0, 2, 2, [](Command& c) { c.beats[0].set(74, 1, 1); });
+    raw(in, DFC_OP_MTR_READ, 0, 1, 1, [](Command& c) { c.beats[0].set(79, 1, 1); });
     raw(in, DFC_OP_EX_INSERT, bad_stage, 2, 2);
     raw(in, DFC_OP_EX_INSERT, 0, 2, 2, [](Command& c) {
       c.beats[1].set_bits(128, jump_action(0, 0).bits(), 0, 96);
