@@ -57,7 +57,7 @@ void sort_charges(std::vector<MeterCharge>* charges) {
             [](const MeterCharge& x, const MeterCharge& y) { return x.first < y.first; });
 }
 
-// Info and data of a meter read; an unconfigured meter reads 0
+// Info and data of a meter read, all 0 for a meter not enabled
 Bits meter_read_bits(const MeterConfig& cfg, const MeterState& st, bool config) {
   Bits b(256);
   if (!cfg.enable) return b;
