@@ -98,9 +98,10 @@ reset_pulse_tx    across it on each port, a command cut between its beats,
                   frame starts on each port, and a command beat, a read and a
                   write are taken. Results, completions, responses, registers,
                   statistics and a counter show only what came after the
-                  reset, the meter is unconfigured, no ready or valid of the
-                  instance is high during the reset, and the other instance
-                  runs on with its own register requests across it.
+                  reset, the meters and the RSS context read unconfigured, no
+                  ready or valid of the instance is high during the reset, and
+                  the other instance runs on with its own register requests
+                  across it.
 reset_long_rx,    As ``reset_pulse``, with a reset of 70 to 129 cycles while the
 reset_long_tx     taps keep sending frames up to its last cycle.
 exact_stash       Exact flows that share both buckets, so the stash fills.

@@ -14,6 +14,7 @@ namespace {
 const int kCountedGroup = 5;
 const CounterId kCounter = {0, 77};
 const int kMeter = 12;
+const int kRssContext = 3;
 // Tags after the reset start far from those before it, so a stale completion cannot match
 const int kFirstTagAfterReset = 0x4000;
 const int kSpanLead = 8;       // cycles before the reset in which a frame is started across it
@@ -39,25 +40,33 @@ Frame sized_frame(Bench& bench, int beats) {
   }
 }
 
-Action counted_default(bool metered) {
+// Port 1 frames that miss the group's rules are counted, metered and spread by RSS. The meter
+// is far faster than the line, so every frame is green while it is configured.
+void load_port1_default(Bench& bench, Instance& in, bool configure) {
   Action a;
+  a.fate = DFC_FATE_RSS;
+  a.queue = kRssContext;
   a.cnt_v = true;
   a.cnt = kCounter.bank << 12 | kCounter.index;
-  a.mtr_v = metered;
+  a.mtr_v = true;
   a.mtr = kMeter;
-  return a;
-}
-
-// Port 1 frames that miss the group's rules take the counted default. The meter is far faster
-// than the line, so every frame is green while it is configured.
-void count_port1(Bench& bench, Instance& in, bool metered) {
   Driver& d = *in.driver;
-  d.set_default(0, kCountedGroup, counted_default(metered));
+  d.set_default(0, kCountedGroup, a);
   d.flush();
   d.commit(bench.time_ns());
   in.flush_driver();
-  if (metered)
-    issue(bench, in, mtr_config_command(kMeter, meter(100.0, 200.0, 100000, 200000, false, false)));
+  if (!configure) return;
+
+  // Configure the meter and the RSS context
+  issue(bench, in, mtr_config_command(kMeter, meter(100.0, 200.0, 100000, 200000, false, false)));
+  uint8_t key[kRssKeyBytes];
+  for (uint8_t& b : key) b = static_cast<uint8_t>(bench.rng());
+  issue(bench, in, rss_key_command(kRssContext, 0x7, key));
+  for (int first = 0; first < kRssEntries; first += 16) {
+    int queues[16];
+    for (int i = 0; i < 16; ++i) queues[i] = 100 + first + i;
+    issue(bench, in, rss_table_command(kRssContext, first, queues));
+  }
 }
 
 uint32_t port_cfg(int group, int queue) {
@@ -122,10 +131,10 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   std::map<int, int> results_of;
   in.on_result = [&](const Expected& e, const Result&) { ++results_of[e.frame_id]; };
 
-  // Count and meter port 1, and set registers
-  std::printf("counter %d/%d and meter %d on the port 1 default of both instances\n", kCounter.bank,
-              kCounter.index, kMeter);
-  for (int w = 0; w < 2; ++w) count_port1(bench, *bench.inst[w], true);
+  // Count, meter and spread port 1, and set registers
+  std::printf("counter %d/%d, meter %d and RSS context %d on the port 1 default of both instances\n",
+              kCounter.bank, kCounter.index, kMeter, kRssContext);
+  for (int w = 0; w < 2; ++w) load_port1_default(bench, *bench.inst[w], true);
   for (int w = 0; w < 2; ++w) wait_commands(bench, *bench.inst[w]);
   bench.write(victim, DFC_REG_DSCP_COLOR(1), kDscpBefore);
   bench.write(victim, DFC_REG_IRQ_ENABLE, 0x0F);
@@ -292,11 +301,12 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
       bench.error(std::string(in.name) + ": a frame started in the first cycle after the reset has " +
                   std::to_string(results_of[id]) + " results");
 
-  // Reload the policy, leaving the meter unconfigured
-  std::printf("%s policy loaded again, with the meter left unconfigured\n", in.name);
+  // Reload the policy, leaving the meter and RSS unconfigured
+  std::printf("%s policy loaded again, with the meter and the RSS context left unconfigured\n",
+              in.name);
   configure_ports(bench, victim);
   load_policy(bench, in);
-  count_port1(bench, in, false);
+  load_port1_default(bench, in, false);
   wait_commands(bench, in);
   bench.run(100);
   for (int w = 0; w < 2; ++w)
