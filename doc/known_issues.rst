@@ -66,6 +66,9 @@ Missed or partly measured targets
   aside. Its stages did not route over the segment abstracts, which block M1
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
+* Of the levels of ``make pnr``, only the units under 60,000 cells have been
+  run. The larger units and the three reduced containers have not, because
+  a hierarchical synthesis had the machine (``pnr/README.rst``).
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
@@ -244,7 +247,7 @@ Weaknesses
   hold repair puts a delay chain as deep as the tree's insertion delay on
   every input port. Within a parent the launching flops share the tree, so
   these buffers are an artefact of the unit levels, and they swell the cell
-  counts of ``pnr/README.rst`` (``dfc_result`` has 919 cells after layout
+  counts of ``pnr/README.rst`` (``dfc_result`` has 965 cells after layout
   and 394 after synthesis).
 * The unit levels take the unit row of ``syn/dfc_top.sdc`` (625 ps) as the
   maximum delay of every port outside the block port groups, because no
