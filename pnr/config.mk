@@ -1,12 +1,12 @@
 # Layout level
 
-# Level from the run script
+# Take the level from the run script
 export PLATFORM = asap7
 export DESIGN_NAME = $(DFC_MODULE)
 export DESIGN_NICKNAME = $(DFC_LEVEL)
 export SYNTH_NETLIST_FILES = $(DFC_NETLIST_DIR)/$(DFC_LEVEL)/$(DFC_MODULE).v
 
-# Constraints of every level, which source the block constraints
+# Use one set of constraints, which source the block constraints
 DFC_PNR_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 export SDC_FILE = $(DFC_PNR_DIR)/level.sdc
 export DFC_SDC_BASE = $(abspath $(DFC_PNR_DIR)/../syn/dfc_top.sdc)

@@ -47,7 +47,7 @@ if [ -n "${PNR_BUDGETS:-}" ]; then
   done < "$PNR_BUDGETS"
 fi
 
-# Run the stock flow on one level; the sub-make must not see our own flags
+# Run the stock flow on one level, without our own make flags
 flow() {
   local level=$1
   shift
