@@ -48,7 +48,7 @@ budget_wall_s: $wall
 threads: $threads
 JOB
 
-# Prove; only exit 0 passes, and 2 is no answer
+# Prove, passing on exit 0 alone (2 is no answer)
 echo "pnr_equiv: proving the routed $top against its RTL"
 start=$(date +%s)
 status=0
