@@ -307,5 +307,6 @@ void setup(Bench& bench);
 void throttle_ring(Bench& bench);
 void print_traffic(Bench& bench);
 void saturate_updates(Bench& bench, Instance& in, int group, int bursts, int flows = 0);
+std::vector<std::vector<uint8_t>> colliding_tuples(Instance& in, int group, int count);
 
 #endif

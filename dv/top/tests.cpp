@@ -7,6 +7,7 @@
 #include "crc.h"
 #include "dfc_defs.h"
 #include "dfc_regs.h"
+#include "tests_post.h"
 
 int chosen_instance(Bench& bench, int fallback);
 
@@ -588,8 +589,18 @@ void test_cmd_errors(Bench& bench) {
       c.beats[0].set(128, 64, 1);
     });
     raw(in, DFC_OP_WC_SEGSWAP, 0, 1, 1, [&](Command& c) { c.beats[0].set(72, 5, nseg); });
-    raw(in, DFC_OP_MTR_CONFIG, 0, 2, 2, [](Command& c) { c.beats[0].set(74, 1, 1); });
-    raw(in, DFC_OP_MTR_READ, 0, 1, 1, [](Command& c) { c.beats[0].set(79, 1, 1); });
+    for (int index : {1024, 1025, 0xFFFF}) {
+      raw(in, DFC_OP_MTR_CONFIG, 0, 2, 2, [&](Command& c) {
+        c.beats[0].set(64, 16, static_cast<uint64_t>(index));
+        c.beats[0].set(82, 1, 1);
+        c.beats[1].set(0, 32, 1u << 24);
+        c.beats[1].set(32, 32, 1u << 25);
+        c.beats[1].set(64, 32, 3000);
+        c.beats[1].set(96, 32, 6000);
+      });
+      raw(in, DFC_OP_MTR_READ, 0, 1, 1,
+          [&](Command& c) { c.beats[0].set(64, 16, static_cast<uint64_t>(index)); });
+    }
     raw(in, DFC_OP_EX_INSERT, bad_stage, 2, 2);
     raw(in, DFC_OP_EX_INSERT, 0, 2, 2, [](Command& c) {
       c.beats[1].set_bits(128, jump_action(0, 0).bits(), 0, 96);
@@ -667,6 +678,10 @@ void test_cmd_errors(Bench& bench) {
     std::printf("%s: %zu commands queued\n", in.name, in.ring.queue.size());
   }
   for (int w = 0; w < 2; ++w) wait_commands(bench, *bench.inst[w]);
+
+  // Read back the meters that a refused index would alias
+  std::vector<int> aliased[2] = {{0, 1, 1023}, {0, 1, 1023}};
+  read_back_meters(bench, aliased);
   bench.run(50);
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -818,6 +833,8 @@ void test_reset(Bench& bench, int victim) {
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
 }
 
+}  // namespace
+
 // Keys of one group that share both buckets. Only the source address changes, and it sits in
 // key bytes 1 to 4, so the hash of bytes 39 down to 5 is computed once.
 std::vector<std::vector<uint8_t>> colliding_tuples(Instance& in, int group, int count) {
@@ -851,6 +868,8 @@ std::vector<std::vector<uint8_t>> colliding_tuples(Instance& in, int group, int 
   }
   return found;
 }
+
+namespace {
 
 void test_exact_stash(Bench& bench) {
   setup(bench);
@@ -995,8 +1014,6 @@ void run_fed_for(Bench& bench, Feeder& feed, uint64_t cycles) {
   const uint64_t end = bench.cycle + cycles;
   run_fed(bench, feed, [&] { return bench.cycle >= end; }, cycles + 1, "a fixed time");
 }
-
-bool rings_idle(Bench& bench) { return bench.rx().ring.idle() && bench.tx().ring.idle(); }
 
 void wait_rings_fed(Bench& bench, Feeder& feed, uint64_t limit = 60000) {
   run_fed(bench, feed, [&] { return rings_idle(bench); }, limit, "commands to complete");

@@ -15,6 +15,7 @@ const int kCountedGroup = 5;
 const CounterId kCounter = {0, 77};
 const int kMeter = 12;
 const int kRssContext = 3;
+const int kStashedFlows = 5;
 // Tags after the reset start far from those before it, so a stale completion cannot match
 const int kFirstTagAfterReset = 0x4000;
 const int kSpanLead = 8;       // cycles before the reset in which a frame is started across it
@@ -115,7 +116,10 @@ struct Register {
 
 const Register kReadAfter[] = {{DFC_REG_PORT1_CFG, "PORT1_CFG"},
                                {DFC_REG_COMMITS, "COMMITS"},
-                               {static_cast<uint16_t>(DFC_REG_DSCP_COLOR(1)), "DSCP_COLOR1"}};
+                               {static_cast<uint16_t>(DFC_REG_DSCP_COLOR(1)), "DSCP_COLOR1"},
+                               {DFC_REG_STASH_USED, "STASH_USED"},
+                               {DFC_REG_STASH_STAGE, "STASH_STAGE"},
+                               {DFC_REG_STASH_HIGH, "STASH_HIGH"}};
 
 void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   setup(bench);
@@ -124,7 +128,7 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   Instance& other = *bench.inst[1 - victim];
   const int reset_cycles = long_reset ? 70 + static_cast<int>(bench.rng() % 60) : 1;
   const int write_phase = static_cast<int>(bench.rng() % 3);
-  const Register after_read = kReadAfter[bench.rng() % 3];
+  const Register after_read = kReadAfter[bench.rng() % (sizeof kReadAfter / sizeof kReadAfter[0])];
 
   // Track the frames started after the reset
   std::set<int> after_ids;
@@ -136,6 +140,18 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
               kCounter.bank, kCounter.index, kMeter, kRssContext);
   for (int w = 0; w < 2; ++w) load_port1_default(bench, *bench.inst[w], true);
   for (int w = 0; w < 2; ++w) wait_commands(bench, *bench.inst[w]);
+
+  // Fill part of a stash
+  const std::vector<std::vector<uint8_t>> tuples = colliding_tuples(in, 0, kStashedFlows + 8);
+  for (size_t i = 0; i < tuples.size(); ++i)
+    in.driver->add_flow(0, 0, tuples[i], queue_action(60 + static_cast<int>(i)));
+  in.driver->commit(bench.time_ns());
+  in.flush_driver();
+  wait_commands(bench, in);
+  if (in.core.stash_used() != kStashedFlows)
+    bench.error(std::string(in.name) + ": the stash did not take the flows meant for it");
+  bench.check_reg(victim, DFC_REG_STASH_USED, kStashedFlows, "STASH_USED");
+  bench.check_reg(victim, DFC_REG_STASH_STAGE, kStashedFlows, "STASH_STAGE");
   bench.write(victim, DFC_REG_DSCP_COLOR(1), kDscpBefore);
   bench.write(victim, DFC_REG_IRQ_ENABLE, 0x0F);
   const uint32_t read_before = bench.read(victim, after_read.addr);
@@ -264,6 +280,9 @@ void test_reset_in_traffic(Bench& bench, int victim, bool long_reset) {
   std::printf("  %s %-12s 0x%08x after the reset\n", in.name, after_read.name, in.axil.rdata);
   if (in.axil.rdata != 0)
     bench.error(std::string(in.name) + ": " + after_read.name + " not 0 in the first cycle after the reset");
+  bench.check_reg(victim, DFC_REG_STASH_USED, 0, "STASH_USED");
+  bench.check_reg(victim, DFC_REG_STASH_STAGE, 0, "STASH_STAGE");
+  bench.check_reg(victim, DFC_REG_STASH_HIGH, 0, "STASH_HIGH");
   bench.wait_until([&] { return other.axil.read_done && other.axil.write_done; }, 2000,
                    "the other instance's register requests");
   if (other.axil.rdata != port_cfg(5, 21))
