@@ -85,7 +85,9 @@ burst_rate        64-rule bursts under full traffic, back to back and with a
                   the two phases.
 commit_edge       Commit times equal to a packet's timestamp and just below it on
                   both ports. Each packet's epoch follows its own timestamp.
-cmd_errors        Every error status with back-pressure on the completions.
+cmd_errors        Every error status with back-pressure on the completions, and
+                  meter writes and reads of indexes 1,024 and above, after
+                  which the meters they would alias read unconfigured.
 frame_errors      Frame errors, runts, parse errors and long frames.
 overflow          Queue overflow by overdriving a port.
 reset_rx,         Each instance's reset alone in mid-traffic and mid-command
@@ -98,7 +100,8 @@ reset_pulse_tx    across it on each port, a command cut between its beats,
                   frame starts on each port, and a command beat, a read and a
                   write are taken. Results, completions, responses, registers,
                   statistics and a counter show only what came after the
-                  reset, the meters and the RSS context read unconfigured, no
+                  reset, a stash that held five flows reads empty in the first
+                  reads, the meters and the RSS context read unconfigured, no
                   ready or valid of the instance is high during the reset, and
                   the other instance runs on with its own register requests
                   across it.
