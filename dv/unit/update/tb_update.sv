@@ -2292,6 +2292,36 @@ module tb_update;
     compare_tables("exact insert behind two full bursts");
   endtask
 
+  task automatic test_unused_state();
+    beat_t beats[$];
+    int completions_before;
+    int ops_before;
+    $display("[%0d] test: sequencer in its unused state", cycle);
+    drain();
+    completions_before = completions;
+    ops_before = bus_ops;
+
+    // Load the one encoding that names no state, as a chip can power up with it
+    @(negedge clk);
+    u_dut.u_seq.state_reg = 4'd15;
+    @(negedge clk);
+    checks++;
+    if (u_dut.u_seq.state_reg === 4'd15) fail("sequencer stays in its unused state");
+
+    // Expect nothing on the ring or the bus, then a normal command
+    repeat (20) @(posedge clk);
+    checks++;
+    if (completions != completions_before) fail("completion out of the unused state");
+    if (bus_ops != ops_before) fail("update op out of the unused state");
+    cmd_nop(beats);
+    expect_status(beats, `DFC_ST_OK, "NOP after the unused state");
+    drain();
+    checks++;
+    if (completions != completions_before + 1)
+      fail($sformatf("%0d completions after the unused state, expected 1",
+                     completions - completions_before));
+  endtask
+
   task automatic test_exact();
     beat_t beats[$];
     key_t keys[$];
@@ -2830,6 +2860,7 @@ module tb_update;
     test_reset_mid_command();
     apply_reset(2);
     test_small_behind_bursts();
+    test_unused_state();
 
     $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors",
              cycle, checks, completions, bus_ops, view_copies, errors);
