@@ -11,13 +11,12 @@ Features not built yet
 * Routed netlists are proved equal to their RTL only level by level in
   ``make pnr``, because no layout level holds ``dfc_top``. The whole of
   ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
-  of memory after 10 minutes 46 seconds in mapping), so ``make synth-block``
+  of memory after 10 minutes 46 seconds in mapping), so ``make synth``
   synthesizes it block by block and stitches the netlists.
-* ``dfc_top`` is timed only by the router's timer, with the extracted models
-  of its five stages and without wires, because neither synthesis nor that
-  timer fits its netlist with the segment models in 8 GB. Its 255 ps
-  (``make synth-block``) are therefore not comparable with the 63 ps that
-  synthesis gives each core.
+* ``dfc_top`` is timed for setup only by the router's timer, with the
+  extracted models of its five stages and without wires. Its 465 ps (``make
+  synth`` on ``f7838bd``) are therefore not comparable with the 4.0 ps that
+  synthesis gives the receive core on the same path.
 * ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
   ``dfc_stage`` and the transmit ``dfc_core`` flat at reduced table sizes.
   ``dfc_top`` has no level, because it has no size parameters. The reduced
@@ -34,34 +33,30 @@ Missed or partly measured targets
   fill runs for about 217,000 cycles (27 minutes in the simulator at a load
   average near 45). The receive fill (``+inst=rx``, about 440,000 cycles) is
   measured by ``make top-figures`` and is not in the suite.
-* The buffering step of ``make synth-block`` was not run for the four
-  receive stages, because the router grew past 7.5 GB on ``dfc_stage_rx0``
-  and was stopped (the transmit stage peaked at 5.4 GB). Their slack is that
-  of the stitched netlist, with nets of high fan-out between gates
-  unbuffered, which is lower than after layout repair.
 * The receive core was not buffered before the update bus was registered,
   so the part of its earlier 6,330 ps miss that buffering alone would have
   removed is not known. The transmit core of that time came to -25.5 ps after
   buffering, all in the old mover (``syn/README.rst``, Buffering before the
   RTL change).
-* The least margin of the block is 63 ps in both cores, from the time bus
-  port (1,040 ps input delay) through the epoch compare of ``dfc_ingress`` to
-  ``active_reg``. A layout that adds more than that on the time bus route
-  misses there.
+* The least margin of the block is 4.0 ps in the receive core, inside the
+  meter of ``dfc_cntmtr`` from ``u_committed.refill_less_cap_reg`` to
+  ``tc_reg`` (``make synth`` on ``f7838bd``). A layout that adds more than
+  that misses there.
 * The equivalence proofs of ``dfc_keybuild`` end within their budget only
   on a lightly loaded machine. On the loaded machine every attempt on
   ``dfc_keybuild_s0`` ended without an answer, and it was proved in 259 s
   once the load had fallen. Stages 1 to 3 took 1,419 to 1,754 s of their
   1,800 s, so ``make equiv`` can fail on a busy machine with exit 2.
-* The block results of ``syn/README.rst`` were measured on the RTL of
-  ``0a3a3bb`` with the steps of ``make synth-block`` run in parts, and ``make
-  synth-block`` has not been run from a clean tree in one go.
 * On the netlist of ``dfc_cntmtr`` the reset copy, bank response, bucket
   limit, frame end queue, held update and length fix checks of its checker are
   tied off, because they probe RTL registers and wires that the netlist does
   not keep.
-* Hold is not timed on the stitched netlists, and the power figures of
-  ``syn/README.rst`` are vector-free estimates on unbuffered netlists.
+* Hold misses at the fast corner by up to 20.2 ps on every level that holds
+  the bank macros of ``dfc_resolve`` or the key macro of ``dfc_rss``
+  (``make synth`` on ``f7838bd``), at the macros' write data pins, whose
+  50 ps hold time is longer than a flop and an inverter take. Layout must pad
+  these paths. The power figures of ``syn/README.rst`` are vector-free
+  estimates on unbuffered netlists.
 * The bottom-up layout with the wildcard segments as hard macros was set
   aside. Its stages did not route over the segment abstracts, which block M1
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
@@ -75,12 +70,6 @@ Missed or partly measured targets
 
 Weaknesses
 ----------
-
-* ``make gate-sim`` and ``make equiv`` write the block tree of the build
-  folder (``tree.json``) again from their own, smaller synthesis walk. A later
-  ``make synth-block`` step that reuses the stitched netlists without
-  synthesizing then sees only that part of the block, so run the synthesis
-  step again after either target.
 
 * ``dfc_hdr_queue`` does not guard a pop on an empty queue. The ingress only
   pops a queue that is not empty, which the formal proof assumes and the
