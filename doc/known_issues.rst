@@ -239,8 +239,10 @@ Weaknesses
   counts of ``pnr/README.rst`` (``dfc_result`` has 965 cells after layout
   and 394 after synthesis).
 * The unit levels take the unit row of ``syn/dfc_top.sdc`` (625 ps) as the
-  maximum delay of every port outside the block port groups, because no
-  budget file has been written from the stitched timing of the parents.
+  maximum delay of every port outside the block port groups. The stitched
+  timing of the parents lists only paths with less than 312.5 ps to spare,
+  and none of them crosses a unit port, so no budget file has been written
+  from it.
 * The layout's power figures are taken at the slow corner with the default
   switching activity, because no activity from simulation is read. They are
   not a measure of the power under traffic.
