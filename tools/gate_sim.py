@@ -185,7 +185,9 @@ def harness_sources(ports, out_dir):
     outputs, output_width = pack_lines(ports, "output", "outputs", False)
     glue = f"""// Bench run beside the simulator
 
+#include <stdlib.h>
 #include <ucontext.h>
+#include <unistd.h>
 
 #include <cstdio>
 #include <cstring>
@@ -206,6 +208,7 @@ std::vector<char> stack(256u << 20);
 Vdfc_top* design = nullptr;
 bool ended = false;
 bool failed = false;
+bool in_bench = false;
 int status = 1;
 std::vector<std::string> words;
 std::vector<char*> arguments;
@@ -224,6 +227,14 @@ void get(const svBitVecVal* vector, int offset, int width, uint32_t* words) {{
     if (bit % 32 == 0) words[bit / 32] = 0;
     words[bit / 32] |= (vector[at / 32] >> (at % 32) & 1u) << (bit % 32);
   }}
+}}
+
+// End the process at once when the bench exits from its own stack, because
+// the simulator's exit handlers cannot run there
+void leave(int code, void*) {{
+  if (!in_bench) return;
+  std::fflush(stdout);
+  _exit(code);
 }}
 
 void run_bench() {{
@@ -252,11 +263,14 @@ extern "C" void dfc_gate_start(const char* test, long long seed) {{
   bench.uc_stack.ss_size = stack.size();
   bench.uc_link = &simulator;
   makecontext(&bench, run_bench, 0);
+  on_exit(leave, nullptr);
 }}
 
 // Run the bench up to its next evaluation; 0 once the test has ended
 extern "C" int dfc_gate_next(svBitVecVal* inputs) {{
+  in_bench = true;
   swapcontext(&simulator, &bench);
+  in_bench = false;
   std::fflush(stdout);
   if (ended) return 0;
 {chr(10).join(inputs)}
