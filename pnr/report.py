@@ -103,13 +103,13 @@ STEP_FIELDS = [
 ]
 
 
-def furthest_step(logs):
-    """Last step with metrics, and the last step that wrote a log"""
-    reached = None
+def steps_reached(logs):
+    """Steps with metrics, last first, and the last step that wrote a log"""
+    reached = []
     for step, prefix in STEPS:
         path = logs / f"{step}.json"
         if path.is_file():
-            reached = (step, prefix, path)
+            reached.insert(0, (step, prefix, path))
     started = sorted(path.stem for path in logs.glob("[0-9]_*.log"))
     return reached, started[-1] if started else None
 
@@ -172,14 +172,14 @@ def main():
             print(f"report: {level} has no summary, so it did not finish")
             status = 1
             logs = args.work / "logs" / args.platform / level / args.variant
-            reached, started = furthest_step(logs)
+            reached, started = steps_reached(logs)
             if started:
                 print(f"report: {level} last started {started}")
-            if reached:
-                step, prefix, step_path = reached
+            for step, prefix, step_path in reached:
                 print(f"report: reading {step_path}")
                 try:
                     partial.append([level] + read_step(step, prefix, step_path))
+                    break
                 except ValueError as error:
                     print(f"report: {error}")
             continue
