@@ -38,7 +38,10 @@ assignments has no point.
 A point is excluded only when it cannot be reached in the built design, for
 example a constant function that runs when the design is elaborated, or a loop
 guard that is always true at the built sizes. Each exclusion is a line of
-``dv/scripts/coverage_reasons.txt`` and is listed in the generated file.
+``dv/scripts/coverage_reasons.txt`` and is listed in the generated file. The
+default arm of a state register is not excluded, because a register that powers
+up in an unused encoding reaches it in the first cycle, before the unit's reset
+copy is high.
 
 Build and run
 -------------
@@ -92,6 +95,13 @@ Harness, after more checker changes   9 min 21 s with three jobs (commit
                                       da4eeff, load average about 15)
 The 60 top-level tests and the unit   9 min, with only the core and update
 testbenches                           testbenches built again (commit da4eeff)
+Harness, after the reset copies       17 min 3 s with three jobs (commit
+                                      6357c9d, load average 20 to 35)
+Harness, fresh build                  16 min 14 s with three jobs (commit
+                                      f7110c1, load average 15 to 25)
+The 72 top-level tests and the unit   20 min, every testbench built again
+testbenches                           (commit f7110c1)
+Whole target                          36 min (commit f7110c1)
 ====================================  ==========================================
 
 Verilator leaves an output file untouched when its text is the same, so a
