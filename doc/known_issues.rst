@@ -42,11 +42,6 @@ Missed or partly measured targets
   meter of ``dfc_cntmtr`` from ``u_committed.refill_less_cap_reg`` to
   ``tc_reg`` (``make synth`` on ``f7838bd``). A layout that adds more than
   that misses there.
-* The equivalence proofs of ``dfc_keybuild`` end within their budget only
-  on a lightly loaded machine. On the loaded machine every attempt on
-  ``dfc_keybuild_s0`` ended without an answer, and it was proved in 259 s
-  once the load had fallen. Stages 1 to 3 took 1,419 to 1,754 s of their
-  1,800 s, so ``make equiv`` can fail on a busy machine with exit 2.
 * On the netlist of ``dfc_cntmtr`` the reset copy, bank response, bucket
   limit, frame end queue, held update and length fix checks of its checker are
   tied off, because they probe RTL registers and wires that the netlist does
