@@ -296,12 +296,14 @@ with its reason, are in ``doc/coverage_gaps.rst``, which the target generates.
 Functional coverage not reached
 -------------------------------
 
-One bin was reached by no top-level test of the suite when ``make fcov`` ran
-on commit 9088799, before the registered update bus of 5476037 and before
-``tunnel_ports`` was added. ``exact_paths``, ``stash_stages`` and
-``proto_v6_vxlan`` were run again on the later tree and reached their bins
-again, but ``make fcov`` has not been run on it.
+Two bins were reached by no top-level test of the suite when ``make fcov``
+ran on commit 6357c9d, where all 72 runs of ``dv/top/tests.list`` passed.
 
+* ``mover.moves.4``: no test builds a displacement path of exactly four moves,
+  although the mover can make one. ``exact_fill`` on seed 1 now makes paths of
+  one to three moves (12 of three), ``exact_paths`` plans paths of five, six
+  and seven moves and ``exact_path8`` one of eight. The run on 9088799 reached
+  the bin. A planned path of four moves in ``exact_paths`` would reach it.
 * ``proto.v6.vxlan.v6.tcp``: no frame can reach it. Outer Ethernet, IPv6,
   UDP and VXLAN with the inner Ethernet and IPv6 headers take 124 bytes, so
   the inner TCP ports and flags always end past the 128-byte window and the
