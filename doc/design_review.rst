@@ -302,8 +302,11 @@ a row's fault was not in the design as built, its Fix column says why.
      - Not in the design. The stash and its count are on the exact table's
        unit copy and reach the registers with no register in between, and
        only the table visibility sits on group copies.
-     - The registers checker (stash levels read as 0 in the tail), and
-       ``stash_stages`` for the counts in normal operation.
+     - ``reset_pulse_rx``, ``reset_pulse_tx``, ``reset_long_rx`` and
+       ``reset_long_tx`` (part of a stash filled before the reset, and
+       ``STASH_USED``, ``STASH_STAGE`` and ``STASH_HIGH`` read as 0 first
+       after it), and the registers checker (stash levels read as 0 in the
+       tail).
    * - P9
      - A wildcard burst's visibility write is still on its way to the stage
        when the next burst checks the same rules through the visibility
