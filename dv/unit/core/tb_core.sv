@@ -1062,9 +1062,10 @@ module tb_core;
         results_seen[1] > 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_core: %0d errors, %0d assertion failures", failures, dfc_check_pkg::failures);
     end
-    $display("TEST FAILED");
-    $fatal(1, "tb_core: %0d errors, %0d assertion failures", failures, dfc_check_pkg::failures);
   end
 
 endmodule

@@ -2869,9 +2869,10 @@ module tb_update;
     if (errors == 0 && checker_failures == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_update: %0d errors, %0d checker failures", errors, checker_failures);
     end
-    $display("TEST FAILED");
-    $fatal(1, "tb_update: %0d errors, %0d checker failures", errors, checker_failures);
   end
 
   // Watchdog

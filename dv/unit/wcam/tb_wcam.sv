@@ -1030,9 +1030,10 @@ module tb_wcam;
     if (errors == 0 && dfc_check_pkg::failures == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_wcam: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
     end
-    $display("TEST FAILED");
-    $fatal(1, "tb_wcam: %0d errors, %0d assertion failures", errors, dfc_check_pkg::failures);
   end
 
 endmodule
