@@ -37,8 +37,8 @@ a row's fault was not in the design as built, its Fix column says why.
      - medium
      - Precompute refill minus length, refill minus cap and cap minus length a
        cycle earlier, so the loop is three parallel adds and a select.
-     - Synthesis of ``dfc_cntmtr`` alone (``make synth TOP=dfc_cntmtr``), in
-       ``syn/README.rst``.
+     - The meter's paths in the stitched timing of ``make synth``
+       (``syn/README.rst``).
    * - R3
      - A 64-rule burst writes 64 actions into one single-port action RAM, one
        per update slot, so a burst needs 64 slots (20 M rules/s).
@@ -177,9 +177,10 @@ a row's fault was not in the design as built, its Fix column says why.
        accept, no request taken twice) and the wcam checker (writes only in
        the update slot), in the ``wcam``, ``core`` and ``update`` unit tests
        and the top-level suite, and ``burst_rate`` on both instances. The
-       misses were found by ``make synth-block`` (receive core -6,330 ps
-       stitched) and ``make pnr`` (transmit stage -3,949 ps after placement).
-       Neither has been run since the change.
+       misses were found by the hierarchical synthesis (receive core
+       -6,330 ps stitched) and the earlier bottom-up layout (transmit stage
+       -3,949 ps after placement). ``make synth`` on ``f7838bd`` finds no
+       path between units with less than 312.5 ps to spare.
    * - T2
      - The mover's breadth-first search selected the next candidate with
        64-way selects off its list head and wrote the node flags in the same
@@ -187,15 +188,17 @@ a row's fault was not in the design as built, its Fix column says why.
      - medium
      - The candidate is loaded one step ahead, so the search takes the same
        cycles with the selects off the path.
-     - ``make synth-block`` (``dfc_update_tx`` from -23 ps to +1,071 ps), the
+     - The hierarchical synthesis, now ``make synth`` (``dfc_update_tx``
+       from -23 ps to +1,071 ps), the
        ``update`` unit test, ``exact_fill`` and ``exact_path8``.
    * - T3
      - ``STAGE`` reaches the lookup units only as a compare constant, yet as a
        parameter it makes the four receive stages four different netlists, so
        one hard macro cannot serve them all.
      - medium
-     - None yet. A stage-number input tied off in ``dfc_core`` would let one
-       macro serve every receive stage. The layout lays out stage 0 alone.
+     - None in the RTL. ``make pnr`` now lays out each unit alone, and one
+       layout of a stage unit serves every stage, because the stage number
+       changes only a compare constant (``pnr/README.rst``).
      - ``make pnr`` (``pnr/README.rst``).
    * - T4
      - The completion FIFO wrapped its pointers at their width, so a depth
