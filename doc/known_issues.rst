@@ -91,27 +91,40 @@ Weaknesses
   completion's place, the place each moved flow's delete reports, the hits
   and the stash count), not through the order in which buckets are read.
 * A write-1-to-clear of an interrupt status bit in the same cycle as the
-  hardware sets it is not tested at the top level, because that cycle cannot
-  be chosen from the ports.
-* Meters cannot be read by a command, so the length tests read each meter
-  back only through the colors of 128-byte frames sent at the end. A token
-  difference smaller than one such frame can go unseen.
-* The interface requires ``tkeep`` to be contiguous from bit 0 in every beat,
-  so the MAC model drives no hole inside a beat. It drives beats with only
-  their low bytes kept before ``tlast`` in the beats after the window only
-  (``random_policy`` and ``update_stress``). The interface does not say
-  whether a partly kept first or second beat that is not the last shortens
-  the bytes that the parser sees, so no test drives one.
+  hardware sets it is checked only by the registers checker in simulation,
+  because that cycle cannot be chosen from the ports.
+* A meter read under traffic is checked against every meter state that its
+  update slot allows, because the specification bounds that slot only by the
+  command's acceptance and its completion. In ``counters_meters`` about 12
+  reads per instance, and in ``length_line_rate`` 43 to 67, match one of a
+  few states. A read does not narrow the states that later headers are
+  checked against. Reads made after the traffic has drained always have one
+  allowed state.
+* The model assumes that meter writes and reads to one meter take their
+  update slots in command order. This follows from the in-order completions
+  but is not stated in the specification.
+* ``keep_window`` keeps every header byte in the kept bytes of its beats and
+  puts its partly kept beats and ``tkeep`` holes after the headers, because the
+  reference model builds the header vector from contiguous frame bytes. A
+  partly kept first beat that cuts the headers is not tested. Its frame mix is
+  fixed and the test is short (about 2,000 cycles).
 * The reference model tries every order of the held meter charges taken
   before one header only when they number five or fewer. Beyond that it takes
   them in the order of their earliest placement. The tests do not reach six,
   because each port holds at most one update.
-* The core testbench adds the failure counts of the port checkers and of
-  the unit checkers of both cores to its verdict. The checkers of the
-  wildcard segments and RAM wrappers sit in too many instances to name, so
-  their failures are not in it. Such a failure still fails ``make test``,
-  because the simulator then ends with an error exit, but the log ends with
-  ``TEST PASSED``.
+* The reset copy depth of each unit is checked against register offsets
+  that are written as constants in its checker (for example 4 on the update
+  bus and L - 8 on the lookup path), counted by hand from the units in front
+  of it. A change of those units' depths leaves the bound stale without any
+  failure.
+* No top-level test resets an instance while a commit is armed, and the
+  reset tests always cut their command after two beats. ``irq`` is checked
+  only in ``cmd_errors``, and the commit completion only against a lower
+  bound of L cycles after the switch.
+* ``length_true`` holds no charge at ``tlast`` any more, because with L of 64
+  and 34 every long frame of the test has ended by the time its header is
+  looked up. ``length_limits`` and ``length_line_rate`` read back held
+  charges.
 * The frame end report queues are sized from the slot arithmetic (20 reports
   per receive port, 11 per transmit port) and the counter checker asserts
   that bound. ``length_overdrive`` drives every port with back-to-back
@@ -141,8 +154,6 @@ Weaknesses
   meters, the bench cannot tell which ones the block updated. ``random_policy``
   seed 1 showed this as three extra packets on one counter, so it now drains
   the taps before it writes a port setting.
-* The meters have no read command, so ``random_policy`` checks them only
-  through the color of each result that names them.
 * ``random_policy`` stores its high-fill exact flows in 4 buckets of each table
   in every stage, because a failed mover search reads every bucket of that
   closed region and slows the run. Its mover paths are short, and the full
@@ -160,10 +171,10 @@ Weaknesses
   instance in a suite seed), because a charge needs a metered header whose
   frame ends late and whose IP length differs from the frame. The length
   tests cover the charges.
-* ``update_stress`` writes meters that no action names, because the reference
-  model cannot follow a meter whose configuration changes while headers that
-  use it are in flight. Meter writes under traffic are therefore checked by
-  their completions only.
+* ``random_policy`` writes 5 or 6 named meters per instance under traffic,
+  and 0 to 28 headers meet one of those writes in flight. ``update_stress``
+  writes 12 to 17, met by 2 to 33 headers. ``meter_config_time`` is the
+  directed test of headers near a meter write.
 * ``update_stress`` writes and deletes LPM and range entries only in tables
   that no template of its policy selects, because the driver model expands a
   rule's class codes once, when it is written. These writes are checked by
@@ -182,8 +193,10 @@ Weaknesses
   thousand cycles ahead so that the frame started at that time is accepted
   after the switch is armed. Only bursts into invisible rules use the update
   slots then, so the slots are busy for about half of the run.
-* ``STASH_USED`` holds the sum over all stages, so the ``stash.used`` coverage
-  bins count the sum and not one stage's stash.
+* Only ``stash_stages`` reaches every ``stash.stage`` bin.
+* The driver model keeps a wildcard rule in its copy of the rule set even when
+  the block refuses the command that writes it, so a test that let such a
+  command be refused would expect hits on a rule that was never written.
 * The longest proofs take 20 s to 35 s of processor time each
   (``dfc_meter``, ``dfc_ingress_epoch``, the ``select`` task of
   ``dfc_exact``). On the shared machine at a load average near 50, an earlier
@@ -265,9 +278,10 @@ Weaknesses
 * The visibility query port has no register hop. The query address from the
   engine selects one of the segments' visibility words in the wcam before its
   output register, and the answer returns through the stage select of
-  ``dfc_core`` to the engine's checks, so both directions still cross the core
-  in one cycle. It was not among the failing paths, but it has not been timed
-  since the update bus was registered.
+  ``dfc_core`` to the engine's checks, so both directions cross the core in
+  one cycle. The stitched timing of ``make synth`` on ``f7838bd`` gives no
+  path between units less than 312.5 ps to spare, but that timing has no
+  placed wires, and the path has not been timed in a layout of a core.
 * The ``wcam`` testbench drives ``upd_early`` itself, one cycle ahead of
   ``upd``. In the stage it comes from the marker pipeline, and the wcam
   checker asserts that ``upd`` follows it.
