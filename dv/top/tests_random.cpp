@@ -640,12 +640,13 @@ void RandomPolicy::commit(Side& side, int kind) {
   else if (kind == 1)
     t += 1500 + pick(4000);
   else {
-    // Start a frame on both ports in the cycle whose time is T, or share a start already due
+    // Start a frame on both ports in the cycle after the one whose time is T, so both are
+    // stamped T, or share a start already due
     MacModel* mac = side.in->mac;
     uint64_t at = std::max(mac[0].start_at, mac[1].start_at);
     if (at <= bench_.cycle + 300) at = bench_.cycle + 800 + static_cast<uint64_t>(pick(600));
     mac[0].start_at = mac[1].start_at = at;
-    t = static_cast<uint64_t>(static_cast<int64_t>(bench_.time_base + at * 3125 / 1000) +
+    t = static_cast<uint64_t>(static_cast<int64_t>(bench_.time_base + (at - 1) * 3125 / 1000) +
                               bench_.time_adjust);
   }
   d.commit(t);
