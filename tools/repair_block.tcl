@@ -1,13 +1,15 @@
-# Slow-corner timing of a stitched netlist before and after its own buffering
+# Buffering and hold repair of a stitched netlist before placement
 
 set top $::env(REPAIR_TOP)
 set netlist $::env(REPAIR_NETLIST)
 set sdc $::env(REPAIR_SDC)
 set out_dir $::env(REPAIR_OUT)
 set models [string trim $::env(REPAIR_MODELS)]
+set models_fast [string trim $::env(REPAIR_MODELS_FAST)]
 set model_lefs [string trim $::env(REPAIR_LEFS)]
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
+define_corners slow fast
 
 # Read the technology, the cells, the macros and the block abstracts
 read_lef $platform/lef/asap7_tech_1x_201209.lef
@@ -19,19 +21,25 @@ foreach lef $model_lefs {
   read_lef $lef
 }
 
-# Read the slow-corner cells, macros last, then the block models
-foreach group {SIMPLE AO OA INVBUF SEQ} {
-  read_liberty [lindex [lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]] 0]
-}
-foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
-  read_liberty $lib_dir/$macro.lib
+# Read the cells of each corner, macros last, then the block models.
+# The RAM macros come with one corner only, so it serves both.
+foreach {corner kind} {slow SS fast FF} {
+  foreach group {SIMPLE AO OA INVBUF SEQ} {
+    read_liberty -corner $corner [lindex [lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_${kind}_nldm_*.lib*]] 0]
+  }
+  foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
+    read_liberty -corner $corner $lib_dir/$macro.lib
+  }
 }
 foreach model $models {
-  read_liberty $model
+  read_liberty -corner slow $model
+}
+foreach model $models_fast {
+  read_liberty -corner fast $model
 }
 
 # Link the stitched netlist flat
-puts "repair_block: $top from [llength $netlist] files, models {$models}"
+puts "repair_block: $top from [llength $netlist] files, models {$models} {$models_fast}"
 foreach file $netlist {
   read_verilog $file
 }
@@ -39,10 +47,20 @@ link_design $top
 read_sdc $sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# Write setup at the slow corner and hold at the fast corner
+proc write_figures {file} {
+  set handle [open $file w]
+  puts $handle "worst slack [format %.4f [worst_slack -max -corner slow]]"
+  puts $handle "tns [format %.4f [total_negative_slack -max -corner slow]]"
+  puts $handle "worst hold slack [format %.4f [worst_slack -min -corner fast]]"
+  puts $handle "hold tns [format %.4f [total_negative_slack -min -corner fast]]"
+  puts $handle "cells [llength [get_cells *]]"
+  close $handle
+}
+
 # Time the netlist as stitched
-report_worst_slack -max > $out_dir/before_wns.rpt
-report_tns -max >> $out_dir/before_wns.rpt
-report_checks -group_path_count 1 -fields {fanout capacitance slew} > $out_dir/before_path.rpt
+write_figures $out_dir/before_wns.rpt
+report_checks -corner slow -group_path_count 1 -fields {fanout capacitance slew} > $out_dir/before_path.rpt
 puts "repair_block: as stitched"
 report_worst_slack -max
 
@@ -50,15 +68,26 @@ report_worst_slack -max
 # blocks, which the first pass leaves alone before placement
 repair_design -pre_placement
 repair_design
-report_design_area > $out_dir/area.rpt
-
-# Time the buffered netlist
-report_worst_slack -max > $out_dir/after_wns.rpt
-report_tns -max >> $out_dir/after_wns.rpt
-report_checks -group_path_count 1 -fields {fanout capacitance slew} > $out_dir/after_path.rpt
-report_checks -group_path_count 100000 -slack_max 0 -format end > $out_dir/after_misses.rpt
-report_failing_paths -format tsv -max_count 200 -file $out_dir/after_failing.tsv
-write_verilog $out_dir/repaired.v
+write_figures $out_dir/buffered_wns.rpt
 puts "repair_block: after buffering"
 report_worst_slack -max
+report_worst_slack -min
+
+# Pad the paths that miss hold at the fast corner. Setup at the slow corner
+# must not fail, so the repair may not trade it away.
+repair_timing -hold -hold_margin 0 -verbose
+write_figures $out_dir/after_wns.rpt
+report_design_area > $out_dir/area.rpt
+
+# Time the repaired netlist
+report_checks -corner slow -group_path_count 1 -fields {fanout capacitance slew} > $out_dir/after_path.rpt
+report_checks -corner fast -path_delay min -group_path_count 1 -fields {fanout capacitance slew} \
+  > $out_dir/after_hold_path.rpt
+report_checks -corner slow -group_path_count 100000 -slack_max 0 -format end > $out_dir/after_misses.rpt
+report_checks -corner fast -path_delay min -group_path_count 100000 -slack_max 0 -format end \
+  > $out_dir/after_hold_misses.rpt
+write_verilog $out_dir/repaired.v
+puts "repair_block: after hold repair"
+report_worst_slack -max
+report_worst_slack -min
 puts "repair_block: reports in $out_dir"

@@ -811,12 +811,45 @@ class Levels:
                     f"repair:{name}", lambda name=name, fixed=fixed, netlist=fixed_netlist:
                     repair_level(self, name, fixed, netlist),
                     self.scheduler.estimate(f"repair:{name}", 2e9 + 15e9 * fixed_size), [model(m) for m in fixed])
+                repaired = [os.path.join(self.args.out, "timing", name, "repair", "repaired.v")]
                 tasks[f"retime:{name}"] = Task(
-                    f"retime:{name}", lambda name=name, fixed=fixed: retime_level(self, name, fixed),
+                    f"retime:{name}", lambda name=name, fixed=fixed, repaired=repaired:
+                    retime_level(self, name, fixed, repaired),
                     self.scheduler.estimate(f"retime:{name}", 1e9 + 1.5e9 * fixed_size), [f"repair:{name}"])
+                tasks[f"rehold:{name}"] = Task(
+                    f"rehold:{name}", lambda name=name, fixed=fixed, repaired=repaired:
+                    rehold_level(self, name, fixed, repaired),
+                    self.scheduler.estimate(f"rehold:{name}", 0.5e9 + 4e9 * fixed_size), [f"repair:{name}"])
             elif "repair" in steps:
                 log(f"{name}: holds no cells of its own besides its blocks, so nothing is buffered")
+
+                # Time the level again on the repaired netlists of its blocks
+                repaired, fixed, below = self.repaired(name)
+                fixed_size = self.cells(name, fixed) / 1e6
+                deps = [f"repair:{b}" for b in below if f"repair:{b}" in tasks] + [model(m) for m in fixed]
+                tasks[f"retime:{name}"] = Task(
+                    f"retime:{name}", lambda name=name, fixed=fixed, repaired=repaired:
+                    retime_level(self, name, fixed, repaired),
+                    self.scheduler.estimate(f"retime:{name}", 1e9 + 5e9 * fixed_size), deps)
+                tasks[f"rehold:{name}"] = Task(
+                    f"rehold:{name}", lambda name=name, fixed=fixed, repaired=repaired:
+                    rehold_level(self, name, fixed, repaired),
+                    self.scheduler.estimate(f"rehold:{name}", 0.5e9 + 4e9 * fixed_size), deps)
         return list(tasks.values())
+
+    def repaired(self, name):
+        """The repaired netlists that make up a level, the models they use and the levels they come from."""
+        if self.buffered(name):
+            return ([os.path.join(self.args.out, "timing", name, "repair", "repaired.v")],
+                    self.repair_use(name), [name])
+        files = [os.path.join(self.args.out, "units", name, f"{name}.v")]
+        fixed, below = [], []
+        for child in self.tree[name]:
+            parts = self.repaired(child)
+            files += [f for f in parts[0] if f not in files]
+            fixed += [m for m in parts[1] if m not in fixed]
+            below += [b for b in parts[2] if b not in below]
+        return files, fixed, below
 
 
 def block_model(levels, name, below, netlist):
@@ -956,45 +989,55 @@ def read_hold(folder):
 
 
 def repair_level(levels, name, fixed, netlist):
-    """Buffer a macro at its own level in the router, with its child macros as models."""
+    """Buffer a macro at its own level in the router and repair its hold, with its child macros as models."""
     args = levels.args
-    libs = levels.model_libs(fixed)
+    libs, libs_fast = levels.model_libs(fixed), levels.model_libs(fixed, "fast")
     lefs = [model_lef(lib, lib[:-4] + ".lef") for lib in libs]
     out_dir = os.path.join(args.out, "timing", name, "repair")
     if os.path.exists(out_dir):
         shutil.rmtree(out_dir)
     os.makedirs(out_dir)
     how = f" with the models of {', '.join(fixed)}" if fixed else ""
-    log(f"{name}: buffering and timing the stitched netlist in the router{how}")
+    log(f"{name}: buffering and repairing hold of the stitched netlist in the router{how}")
     start = time.time()
     env = dict(os.environ, REPAIR_TOP=name, REPAIR_NETLIST=" ".join(netlist), REPAIR_SDC=args.sdc,
-               REPAIR_OUT=out_dir, REPAIR_MODELS=" ".join(libs), REPAIR_LEFS=" ".join(lefs))
+               REPAIR_OUT=out_dir, REPAIR_MODELS=" ".join(libs), REPAIR_MODELS_FAST=" ".join(libs_fast),
+               REPAIR_LEFS=" ".join(lefs))
     status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
                          "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
                          os.path.join(TOOLS, "repair_block.tcl")],
                         os.path.join(out_dir, "repair.log"), env, limit=args.mem_limit * 1e9)
     figures = router_figures(out_dir)
-    if status != 0 or len(figures) != 2:
+    if status != 0 or len(figures) != 3 or not os.path.exists(os.path.join(out_dir, "repaired.v")):
         raise RuntimeError(f"buffering {name} failed after {time.time() - start:.0f} s (exit {status}), "
                            f"see {out_dir}/repair.log")
-    log(f"{name}: router slack {figures['before']:.1f} ps as stitched, {figures['after']:.1f} ps "
-        f"after buffering, {time.time() - start:.0f} s, peak {peak_memory(out_dir) / 1e9:.2f} GB")
+    before, buffered, after = figures["before"], figures["buffered"], figures["after"]
+    log(f"{name}: router setup {before['setup']:.1f} ps as stitched, {buffered['setup']:.1f} ps after buffering, "
+        f"{after['setup']:.1f} ps after hold repair; hold {buffered['hold']:.1f} ps before and "
+        f"{after['hold']:.1f} ps after hold repair, {after['cells'] - buffered['cells']:.0f} cells added; "
+        f"{time.time() - start:.0f} s, peak {peak_memory(out_dir) / 1e9:.2f} GB")
 
 
 def router_figures(out_dir):
+    """Setup, hold and cell count of the router at each point of the repair."""
     figures = {}
-    for when in ("before", "after"):
+    keys = {"worst slack": "setup", "worst hold slack": "hold", "cells": "cells"}
+    for when in ("before", "buffered", "after"):
+        found = {}
         try:
             for line in open(os.path.join(out_dir, f"{when}_wns.rpt")):
-                if line.startswith("worst slack"):
-                    figures[when] = float(line.split()[-1])
+                for prefix, key in keys.items():
+                    if line.startswith(prefix + " "):
+                        found[key] = float(line.split()[-1])
         except (OSError, ValueError):
             pass
+        if len(found) == len(keys):
+            figures[when] = found
     return figures
 
 
-def retime_level(levels, name, fixed):
-    """Time the buffered netlist again with the wires by fan-out of the stitched timing."""
+def retime_level(levels, name, fixed, repaired):
+    """Time the repaired netlist for setup again, with the wires by fan-out of the stitched timing."""
     args = levels.args
     libs = levels.model_libs(fixed)
     out_dir = os.path.join(args.out, "timing", name, "repair")
@@ -1003,23 +1046,61 @@ def retime_level(levels, name, fixed):
         shutil.rmtree(retime)
     os.makedirs(retime)
     start = time.time()
-    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(retime, "time.txt"),
-                         "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name,
-                         os.path.join(out_dir, "repaired.v"), args.sdc, retime, str(args.threads),
-                         " ".join(libs), f"{levels.near}"],
-                        os.path.join(retime, "time.log"), limit=args.mem_limit * 1e9)
+    if name in levels.routers:
+        env = dict(os.environ, ROUTER_TOP=name, ROUTER_NETLIST=" ".join(repaired), ROUTER_SDC=args.sdc,
+                   ROUTER_OUT=retime, ROUTER_MODELS=" ".join(libs), ROUTER_NEAR=f"{levels.near}")
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(retime, "time.txt"),
+                             "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                             os.path.join(TOOLS, "time_block_router.tcl")],
+                            os.path.join(retime, "time.log"), env, limit=args.mem_limit * 1e9)
+    else:
+        status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(retime, "time.txt"),
+                             "gatesyn", os.path.join(TOOLS, "time_block.tcl"), name, " ".join(repaired), args.sdc,
+                             retime, str(args.threads), " ".join(libs), f"{levels.near}"],
+                            os.path.join(retime, "time.log"), limit=args.mem_limit * 1e9)
     timing = read_timing_dir(retime)
     if status != 0 or timing is None or timing[0] is None:
-        raise RuntimeError(f"timing the buffered {name} failed (exit {status}), see {retime}/time.log")
-    figures = router_figures(out_dir)
+        raise RuntimeError(f"timing the repaired {name} failed (exit {status}), see {retime}/time.log")
     how = f" with the models of {', '.join(fixed)}" if fixed else ""
+    lines = [f"{name}{how}"]
+    figures = router_figures(out_dir)
+    if figures:
+        before, buffered, after = figures["before"], figures["buffered"], figures["after"]
+        lines += [f"router, no wires: setup {before['setup']:.1f} ps as stitched, {buffered['setup']:.1f} ps "
+                  f"after buffering, {after['setup']:.1f} ps after hold repair",
+                  f"router, fast corner: hold {before['hold']:.1f} ps as stitched, {buffered['hold']:.1f} ps "
+                  f"after buffering, {after['hold']:.1f} ps after hold repair",
+                  f"cells: {before['cells']:.0f} as stitched, {buffered['cells'] - before['cells']:.0f} added by "
+                  f"buffering, {after['cells'] - buffered['cells']:.0f} by hold repair"]
+    else:
+        lines.append(f"the repaired netlists of {', '.join(levels.repaired(name)[2])}")
+    lines.append(f"setup after hold repair: {timing[0]:.1f} ps, {timing[1]} -> {timing[2]}")
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
-        handle.write(f"{name}{how}\n"
-                     f"router, no wires: {figures['before']:.1f} ps as stitched, "
-                     f"{figures['after']:.1f} ps after buffering\n"
-                     f"synthesis, wires by fan-out: {timing[0]:.1f} ps after buffering, "
-                     f"{timing[1]} -> {timing[2]}\n")
-    log(f"{name}: {timing[0]:.1f} ps after buffering with wires by fan-out, {time.time() - start:.0f} s")
+        handle.write("\n".join(lines) + "\n")
+    log(f"{name}: {timing[0]:.1f} ps setup after hold repair, {time.time() - start:.0f} s")
+
+
+def rehold_level(levels, name, fixed, repaired):
+    """Time the repaired netlist for hold again at the fast corner."""
+    args = levels.args
+    libs = levels.model_libs(fixed, "fast")
+    out_dir = os.path.join(args.out, "timing", name, "repair", "hold")
+    if os.path.exists(out_dir):
+        shutil.rmtree(out_dir)
+    os.makedirs(out_dir)
+    start = time.time()
+    env = dict(os.environ, HOLD_TOP=name, HOLD_NETLIST=" ".join(repaired), HOLD_SDC=args.sdc,
+               HOLD_OUT=out_dir, HOLD_MODELS=" ".join(libs))
+    status = run_logged(["/usr/bin/time", "-v", "-o", os.path.join(out_dir, "time.txt"),
+                         "laypnr", "-no_init", "-exit", "-threads", str(args.threads),
+                         os.path.join(TOOLS, "hold_block.tcl")],
+                        os.path.join(out_dir, "hold.log"), env, limit=args.mem_limit * 1e9)
+    figures = read_hold(out_dir)
+    if status != 0 or figures is None:
+        raise RuntimeError(f"hold timing of the repaired {name} failed (exit {status}), see {out_dir}/hold.log")
+    misses = len(parse_misses(os.path.join(out_dir, "hold_misses.rpt")))
+    log(f"{name}: hold slack {figures[0]:.1f} ps after hold repair, {misses} endpoints miss hold, "
+        f"{time.time() - start:.0f} s, peak {peak_memory(out_dir) / 1e9:.2f} GB")
 
 
 def model_lef(lib, lef):
@@ -1200,8 +1281,10 @@ def summary(args, blocks, tree, top):
     models = load_models(args.models)
     lines = [f"Level table (setup at the slow corner, hold at the fast corner, {args.sdc})", ""]
     lines.append(f"{'level':18s} {'cells':>10s} {'flops':>9s} {'macros':>7s} {'area um2':>11s} "
-                 f"{'setup ps':>9s} {'buffered':>9s} {'hold ps':>8s} {'near':>5s}  worst setup path; worst hold path")
+                 f"{'setup ps':>9s} {'hold ps':>8s} {'repaired':>9s} {'hold':>8s} {'buffers':>8s} {'near':>5s}  "
+                 "worst setup path; worst hold path; after the repair")
     status = True
+    repairing = "repair" in args.steps.split(",")
     near_lines = []
     for name in post_order(tree, top, set()):
         if blocks[name]["kind"] != "macro" or (args.levels and name not in args.levels.split(",")):
@@ -1220,20 +1303,7 @@ def summary(args, blocks, tree, top):
         if used:
             path += f" (with the models of {', '.join(used)})"
 
-        # Take the slack after buffering, where the level has cells of its own to buffer
-        buffered = read_timing_dir(os.path.join(args.out, "timing", name, "repair", "synthesis"))
-        if buffered is not None and buffered[0] is not None:
-            buffered_text = f"{buffered[0]:.1f}"
-            path += f"; buffered: {buffered[1]} -> {buffered[2]}"
-            if buffered[0] < 0:
-                status = False
-        elif own_cells(args, name)["cells"] == 0:
-            buffered_text = "none"
-        else:
-            buffered_text = "missing"
-            status = False
-
-        # Hold at the fast corner on the stitched netlist
+        # Hold at the fast corner on the stitched netlist, which the repair may still mend
         hold = read_hold(os.path.join(args.out, "timing", name, "hold"))
         if hold is None:
             hold_text, path = "missing", path + "; hold report missing"
@@ -1241,8 +1311,34 @@ def summary(args, blocks, tree, top):
         else:
             hold_text = f"{hold[0]:.1f}"
             path += f"; hold: {hold[1]} -> {hold[2]}"
-            if hold[0] < 0:
+            if hold[0] < 0 and not repairing:
                 status = False
+
+        # Setup and hold after buffering and hold repair
+        repair_dir = os.path.join(args.out, "timing", name, "repair")
+        repaired = read_timing_dir(os.path.join(repair_dir, "synthesis"))
+        repaired_hold = read_hold(os.path.join(repair_dir, "hold"))
+        figures = router_figures(repair_dir)
+        buffers_text = f"{figures['after']['cells'] - figures['buffered']['cells']:.0f}" if figures else "none"
+        if not repairing:
+            repaired_text = repaired_hold_text = buffers_text = "-"
+        else:
+            if repaired is None or repaired[0] is None:
+                repaired_text = "missing"
+                status = False
+            else:
+                repaired_text = f"{repaired[0]:.1f}"
+                path += f"; repaired: {repaired[1]} -> {repaired[2]}"
+                if repaired[0] < 0:
+                    status = False
+            if repaired_hold is None:
+                repaired_hold_text = "missing"
+                status = False
+            else:
+                repaired_hold_text = f"{repaired_hold[0]:.1f}"
+                path += f"; repaired hold: {repaired_hold[1]} -> {repaired_hold[2]}"
+                if repaired_hold[0] < 0:
+                    status = False
 
         # Paths between blocks or at ports with less than the margin
         try:
@@ -1259,8 +1355,8 @@ def summary(args, blocks, tree, top):
             near_text = "missing"
             status = False
         lines.append(f"{name:18s} {total['cells']:10d} {total['flops']:9d} {total['macros']:7d} "
-                     f"{total['area']:11.1f} {slack_text:>9s} {buffered_text:>9s} {hold_text:>8s} "
-                     f"{near_text:>5s}  {path}")
+                     f"{total['area']:11.1f} {slack_text:>9s} {hold_text:>8s} {repaired_text:>9s} "
+                     f"{repaired_hold_text:>8s} {buffers_text:>8s} {near_text:>5s}  {path}")
     lines += ["", "Paths between blocks or at ports near the clock, by start and end block "
               "(kind, start, end, endpoints, worst slack, worst path)", ""] + near_lines
     lines += ["", "Unit table (each block once, without its child blocks)", ""]
