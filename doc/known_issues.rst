@@ -56,9 +56,16 @@ Missed or partly measured targets
   aside. Its stages did not route over the segment abstracts, which block M1
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
-* Of the levels of ``make pnr``, only the units under 60,000 cells have been
-  run. The larger units and the three reduced containers have not, because
-  a hierarchical synthesis had the machine (``pnr/README.rst``).
+* Of the levels of ``make pnr``, the counter and meter, update engine,
+  compress and receive exact units and the three reduced containers have not
+  been run (``pnr/README.rst``).
+* The keybuild unit (``keybuild`` of ``make pnr``) has not been laid out in
+  two attempts. At 50 % utilization global routing stopped for congestion,
+  and at 30 % detailed routing still had 561 violations after 23 iterations.
+  Hold repair had added about 75,000 buffers to its 151,273 placed cells.
+* The transmit exact unit (``exact_tx`` of ``make pnr``) misses hold at the
+  fast corner by 0.1 ps after routing, between two registers with 29 ps of
+  clock skew.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
