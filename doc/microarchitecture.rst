@@ -591,6 +591,15 @@ compress, ``vq_addr`` [4] selects LPM (0) or range (1), and [3:0] the table
 or field, giving entry *e*'s bits at ``[2e +: 2]``. For wcam, ``vq_addr`` is
 the physical segment, and rule *r*'s bits are at ``[2r +: 2]``.
 
+The query path has no register hop, unlike the update bus. The query
+registers of the engine reach the select in front of each unit's reply
+register, and the reply returns through the stage select of ``dfc_core`` to
+the engine's checks, so both directions cross the core in one cycle. The
+stitched timing of ``make synth`` on commit f7838bd gives no path between
+units of either core less than 312.5 ps (10% of the period) to spare, so the
+path was left as it is. That timing has wires by fan-out only, and the path
+has not been timed in a layout of a core.
+
 ``view_copy`` pulses once per commit, when every header of the old epoch has
 left. In that cycle every table copies the view of ``view_copy_epoch`` into
 the other epoch's view: visibility bits, and both copies of profiles, group
