@@ -15,7 +15,7 @@ Features not built yet
   synthesizes it block by block and stitches the netlists.
 * ``dfc_top`` is timed for setup only by the router's timer, with the
   extracted models of its five stages and without wires. Its 465 ps (``make
-  synth`` on ``f7838bd``) are therefore not comparable with the 4.0 ps that
+  synth`` on ``73972a4``) are therefore not comparable with the 4.0 ps that
   synthesis gives the receive core on the same path.
 * ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
   ``dfc_stage`` and the transmit ``dfc_core`` flat at reduced table sizes.
@@ -40,18 +40,25 @@ Missed or partly measured targets
   RTL change).
 * The least margin of the block is 4.0 ps in the receive core, inside the
   meter of ``dfc_cntmtr`` from ``u_committed.refill_less_cap_reg`` to
-  ``tc_reg`` (``make synth`` on ``f7838bd``). A layout that adds more than
+  ``tc_reg`` (``make synth`` on ``73972a4``). A layout that adds more than
   that misses there.
 * On the netlist of ``dfc_cntmtr`` the reset copy, bank response, bucket
   limit, frame end queue, held update and length fix checks of its checker are
   tied off, because they probe RTL registers and wires that the netlist does
   not keep.
-* Hold misses at the fast corner by up to 20.2 ps on every level that holds
-  the bank macros of ``dfc_resolve`` or the key macro of ``dfc_rss``
-  (``make synth`` on ``f7838bd``), at the macros' write data pins, whose
-  50 ps hold time is longer than a flop and an inverter take. Layout must pad
-  these paths. The power figures of ``syn/README.rst`` are vector-free
-  estimates on unbuffered netlists.
+* Hold is met at the fast corner on every level of ``make synth`` only
+  after its hold repair, which adds about 7,900 cells to each stage and 325
+  to each core (``make synth`` on ``73972a4``). As stitched, the macros'
+  write data pins of ``dfc_resolve`` and ``dfc_rss`` miss by up to 20.2 ps.
+  The repaired netlists are for timing only, so layout must pad these paths
+  again. The cores and ``dfc_top`` are checked after the repair with stage
+  models extracted before it. The power figures of ``syn/README.rst`` are
+  vector-free estimates on unbuffered netlists.
+* The stage input ports miss hold at the slow corner by up to 2.5 ps before
+  the repair (4,675 endpoints in ``dfc_stage_tx0``), because the 30 ps
+  minimum input delay does not cover a flop's hold time there. ``make
+  synth`` times hold at the fast corner only, and the router's repair pads
+  these paths too.
 * The bottom-up layout with the wildcard segments as hard macros was set
   aside. Its stages did not route over the segment abstracts, which block M1
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
@@ -286,7 +293,7 @@ Weaknesses
   engine selects one of the segments' visibility words in the wcam before its
   output register, and the answer returns through the stage select of
   ``dfc_core`` to the engine's checks, so both directions cross the core in
-  one cycle. The stitched timing of ``make synth`` on ``f7838bd`` gives no
+  one cycle. The stitched timing of ``make synth`` on ``73972a4`` gives no
   path between units less than 312.5 ps to spare, but that timing has no
   placed wires, and the path has not been timed in a layout of a core.
 * The ``wcam`` testbench drives ``upd_early`` itself, one cycle ahead of
