@@ -73,8 +73,8 @@ puts "repair_block: after buffering"
 report_worst_slack -max
 report_worst_slack -min
 
-# Pad the paths that miss hold at the fast corner. Setup at the slow corner
-# must not fail, so the repair may not trade it away.
+# Pad the paths that miss hold. The repair works on both corners, so it also
+# pads slow-corner misses, and it may not give up setup at the slow corner.
 repair_timing -hold -hold_margin 0 -verbose
 write_figures $out_dir/after_wns.rpt
 report_design_area > $out_dir/area.rpt
