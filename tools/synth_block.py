@@ -969,23 +969,10 @@ def hold_level(levels, name, use, netlist):
 
 
 def read_hold(folder):
-    slack, start, end = None, "", ""
-    try:
-        for line in open(os.path.join(folder, "hold_wns.rpt")):
-            if line.startswith("worst slack"):
-                slack = float(line.split()[2])
-        for line in open(os.path.join(folder, "hold_path.rpt")):
-            match = re.match(r"^Endpoint (\S+),", line)
-            if match:
-                end = match.group(1)
-            match = re.match(r"^Startpoint (\S+),", line)
-            if match:
-                start = match.group(1)
-    except (OSError, ValueError, IndexError):
+    figures = read_worst(folder, "hold_wns.rpt", "hold_path.rpt")
+    if figures is None or figures[0] is None:
         return None
-    if slack is None:
-        return None
-    return slack, start, end
+    return figures
 
 
 def repair_level(levels, name, fixed, netlist):
@@ -1247,12 +1234,17 @@ def read_timing(args, name):
 
 
 def read_timing_dir(folder):
+    return read_worst(folder, "wns.rpt", "worst_path.rpt")
+
+
+def read_worst(folder, slack_report, path_report):
+    """The worst slack and the ends of the worst path, from a level's reports."""
     slack, start, end = None, "", ""
     try:
-        for line in open(os.path.join(folder, "wns.rpt")):
+        for line in open(os.path.join(folder, slack_report)):
             if line.startswith("worst slack"):
                 slack = float(line.split()[2])
-        for line in open(os.path.join(folder, "worst_path.rpt")):
+        for line in open(os.path.join(folder, path_report)):
             match = re.match(r"^Endpoint (\S+),", line)
             if match:
                 end = match.group(1)
