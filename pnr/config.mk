@@ -33,8 +33,11 @@ export CORE_ASPECT_RATIO = 1
 
 # Repair hold to 20 ps beyond the hold time. Repair works on estimated wires,
 # and after detailed routing an input port of resolve_rx was left 6.2 ps short.
+# The repair after the clock tree runs in post_cts.tcl, once the unit ports
+# have the clock latency of the tree.
 export HOLD_SLACK_MARGIN = 20
-export POST_CTS_TCL = $(DFC_PNR_DIR)/repair_hold.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(DFC_PNR_DIR)/post_cts.tcl
 
 # Threads of one run
 export NUM_CORES = 4

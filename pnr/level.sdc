@@ -1,5 +1,12 @@
 # Layout level constraints
 
+# Time the ports that face other units against a virtual copy of the clock.
+# Inside the parent the neighbouring unit's flops hang on the same clock tree
+# as this level's own, so after the clock tree unit_latency.tcl gives this
+# clock the level's own insertion delay as source latency. The block's port
+# groups stay on clk, because the outside is not on the block's tree.
+set unit_clock clk_unit
+
 # Take the clock, the unit defaults and the block's port groups
 source $::env(DFC_SDC_BASE)
 
@@ -12,8 +19,8 @@ if {[info exists ::env(DFC_BUDGETS)] && $::env(DFC_BUDGETS) ne ""} {
       error "level.sdc: the budget names no port $pattern"
     }
     switch -- $direction {
-      input {set_input_delay -clock clk -max $delay $ports}
-      output {set_output_delay -clock clk -max $delay $ports}
+      input {set_input_delay -clock $unit_clock -max $delay $ports}
+      output {set_output_delay -clock $unit_clock -max $delay $ports}
       default {error "level.sdc: unknown budget direction $direction"}
     }
   }

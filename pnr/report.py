@@ -24,6 +24,8 @@ FIELDS = [
     ("route_drc", int, "DRC"),
     ("antenna_nets", int, "Antenna"),
     ("power_wc_w", float, "Power WC (mW)"),
+    ("unit_latency_ps", float, "Unit latency (ps)"),
+    ("hold_cells", int, "Hold cells"),
 ]
 
 

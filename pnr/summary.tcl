@@ -85,6 +85,27 @@ if {$total_power eq ""} {
   error "pnr: no total in $power_file"
 }
 
+# Read the clock latency of the unit ports and the hold cells of post_cts.tcl
+set cts_values {}
+set cts_file [file join $summary_dir level_cts.rpt]
+if {![file exists $cts_file]} {
+  error "pnr: $cts_file is missing"
+}
+set handle [open $cts_file]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^(unit_latency_ps|hold_cells) (\S+)$} $line -> key value]} {
+    dict set cts_values $key $value
+  } elseif {$line ne ""} {
+    error "pnr: cannot parse '$line' in $cts_file"
+  }
+}
+close $handle
+foreach key {unit_latency_ps hold_cells} {
+  if {![dict exists $cts_values $key]} {
+    error "pnr: no $key in $cts_file"
+  }
+}
+
 # Write one value a line
 set handle [open $summary_file w]
 puts $handle "design $::env(DESIGN_NAME)"
@@ -104,5 +125,7 @@ puts $handle "unrouted_nets $unrouted"
 puts $handle "route_drc $drc_count"
 puts $handle "antenna_nets $antenna_nets"
 puts $handle "power_wc_w $total_power"
+puts $handle "unit_latency_ps [dict get $cts_values unit_latency_ps]"
+puts $handle "hold_cells [dict get $cts_values hold_cells]"
 close $handle
 puts "pnr: summary of $::env(DESIGN_NAME) written"

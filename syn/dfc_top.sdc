@@ -4,10 +4,19 @@
 set clock_period 3125
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# A layout level that is timed alone names in unit_clock a virtual copy of
+# clk for the ports that face other units (see the unit defaults below)
+if {![info exists unit_clock]} {
+  set unit_clock clk
+}
+if {$unit_clock ne "clk"} {
+  create_clock -name $unit_clock -period $clock_period
+}
+
 # Reserve 60 ps for the jitter of the clock source. Skew is left to the
 # clock tree estimate before layout and to the real tree after it.
-set_clock_uncertainty -setup 60 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty -setup 60 [get_clocks [lsort -unique [list clk $unit_clock]]]
+set_clock_uncertainty -hold 20 [get_clocks [lsort -unique [list clk $unit_clock]]]
 
 # Port drive and load, in fF
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
@@ -21,10 +30,10 @@ set_load 4 [all_outputs]
 # clock-to-output and the wire between the two.
 set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
-set_input_delay -clock clk -max 625 $unit_inputs
-set_input_delay -clock clk -min 30 $unit_inputs
-set_output_delay -clock clk -max 625 $unit_outputs
-set_output_delay -clock clk -min -20 $unit_outputs
+set_input_delay -clock $unit_clock -max 625 $unit_inputs
+set_input_delay -clock $unit_clock -min 30 $unit_inputs
+set_output_delay -clock $unit_clock -max 625 $unit_outputs
+set_output_delay -clock $unit_clock -min -20 $unit_outputs
 
 # The groups below name the ports of dfc_top and the same ports of dfc_core
 # (s_rx_cmd_tdata and s_cmd_tdata), so that a core is timed alone as it is
@@ -91,8 +100,9 @@ set_output_delay -clock clk -min -20 $cpl_out_ports
 # Results
 #
 # The result record goes to the editor input register in the packet
-# datapath, next to the block.
-set res_ports [get_ports -quiet {m_*_res_t* m_res_t*}]
+# datapath, next to the block. dfc_result drives the record under the names
+# m_res_valid and m_res_data.
+set res_ports [get_ports -quiet {m_*_res_t* m_res_t* m_res_valid m_res_data*}]
 set_output_delay -clock clk -max 800 $res_ports
 set_output_delay -clock clk -min -20 $res_ports
 
