@@ -10,6 +10,16 @@ set unit_clock clk_unit
 # Take the clock, the unit defaults and the block's port groups
 source $::env(DFC_SDC_BASE)
 
+# Take the time bus of a unit as a unit port, because dfc_core registers the
+# block's time bus in front of every unit
+if {[lsearch -exact {dfc_core dfc_top} $::env(DFC_MODULE)] < 0} {
+  set unit_time_ports [get_ports -quiet time_ns*]
+  if {[llength $unit_time_ports] > 0} {
+    set_input_delay -clock $unit_clock -max $unit_delay $unit_time_ports
+    set_input_delay -clock $unit_clock -min 30 $unit_time_ports
+  }
+}
+
 # Replace the unit defaults by the level's budgets, one line each of
 # direction, port pattern and maximum delay in ps
 if {[info exists ::env(DFC_BUDGETS)] && $::env(DFC_BUDGETS) ne ""} {

@@ -69,7 +69,7 @@ for level in $levels; do
   # Synthesize the level from the whole RTL with its parameters
   if [ -n "${PNR_KEEP_NETLISTS:-}" ] && [ -f "$netlists/$level/$top.v" ]; then
     echo "pnr: keeping the netlist in $netlists/$level"
-  elif ! (cd "$root" && DFC_SDC_BASE="$root/syn/dfc_top.sdc" DFC_BUDGETS="${budgets[$level]:-}" \
+  elif ! (cd "$root" && DFC_SDC_BASE="$root/syn/dfc_top.sdc" DFC_MODULE="$top" DFC_BUDGETS="${budgets[$level]:-}" \
     "$DFC_PNR_SYNTH" "$top" rtl/dfc_top.f "${parameters[$level]}" pnr/level.sdc "$netlists/$level" 4); then
     echo "pnr: $level failed in synthesis" >&2
     failed="$failed $level"

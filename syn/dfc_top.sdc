@@ -28,11 +28,12 @@ set_load 4 [all_outputs]
 # replaced port by port below for dfc_top. Inside the core a unit port faces
 # a neighbouring unit, so a fifth of the period covers the neighbour's
 # clock-to-output and the wire between the two.
+set unit_delay 625
 set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
-set_input_delay -clock $unit_clock -max 625 $unit_inputs
+set_input_delay -clock $unit_clock -max $unit_delay $unit_inputs
 set_input_delay -clock $unit_clock -min 30 $unit_inputs
-set_output_delay -clock $unit_clock -max 625 $unit_outputs
+set_output_delay -clock $unit_clock -max $unit_delay $unit_outputs
 set_output_delay -clock $unit_clock -min -20 $unit_outputs
 
 # The groups below name the ports of dfc_top and the same ports of dfc_core
