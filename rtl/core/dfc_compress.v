@@ -2,7 +2,10 @@
 
 `include "dfc_defs.vh"
 
-module dfc_compress (
+module dfc_compress #(
+    parameter LPM_ENTRIES = `DFC_LPM_ENTRIES,
+    parameter RNG_ENTRIES = `DFC_RNG_ENTRIES
+) (
     input wire clk,
     input wire rst,
 
@@ -41,8 +44,8 @@ module dfc_compress (
   localparam HV_BYTES = `DFC_HV_BYTES;
   localparam LPM_TABLES = `DFC_LPM_TABLES;
   localparam RNG_FIELDS = `DFC_RNG_FIELDS;
-  localparam LPM_VIS_W = 2 * `DFC_LPM_ENTRIES;
-  localparam RNG_VIS_W = 2 * `DFC_RNG_ENTRIES;
+  localparam LPM_VIS_W = 2 * LPM_ENTRIES;
+  localparam RNG_VIS_W = 2 * RNG_ENTRIES;
 
   // Raw field widths
   localparam ETYPE_W = 16;
@@ -269,7 +272,8 @@ module dfc_compress (
 
     dfc_lpm_table #(
         .WIDTH  (WIDTH),
-        .CLASS_W(CLASS_W)
+        .CLASS_W(CLASS_W),
+        .ENTRIES(LPM_ENTRIES)
     ) u_table (
         .clk            (clk),
         .rst            (rst_unit),
@@ -299,7 +303,8 @@ module dfc_compress (
 
     dfc_range_table #(
         .WIDTH  (PORT_W),
-        .CLASS_W(`DFC_CLSW_RNG)
+        .CLASS_W(`DFC_CLSW_RNG),
+        .ENTRIES(RNG_ENTRIES)
     ) u_table (
         .clk            (clk),
         .rst            (rst_unit),

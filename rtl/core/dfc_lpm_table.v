@@ -4,7 +4,8 @@
 
 module dfc_lpm_table #(
     parameter WIDTH   = 32,
-    parameter CLASS_W = 8
+    parameter CLASS_W = 8,
+    parameter ENTRIES = `DFC_LPM_ENTRIES
 ) (
     input wire clk,
     input wire rst,
@@ -14,20 +15,21 @@ module dfc_lpm_table #(
     input  wire               epoch,
     output wire [CLASS_W-1:0] class_code,
 
-    input  wire                                write_en,
-    input  wire                                vis_en,
-    input  wire [$clog2(`DFC_LPM_ENTRIES)-1:0] write_entry,
-    input  wire [                   WIDTH-1:0] write_value,
-    input  wire [                         7:0] write_length,
-    input  wire [                 CLASS_W-1:0] write_class,
-    input  wire [                         1:0] vis_we,
-    input  wire [                         1:0] vis_val,
-    input  wire                                view_copy,
-    input  wire                                view_copy_epoch,
-    output wire [      2*`DFC_LPM_ENTRIES-1:0] vis
+    input  wire                            write_en,
+    input  wire                            vis_en,
+    input  wire [`DFC_UPD_LPM_ENTRY_W-1:0] write_entry,
+    input  wire [               WIDTH-1:0] write_value,
+    input  wire [                     7:0] write_length,
+    input  wire [             CLASS_W-1:0] write_class,
+    input  wire [                     1:0] vis_we,
+    input  wire [                     1:0] vis_val,
+    input  wire                            view_copy,
+    input  wire                            view_copy_epoch,
+    output wire [           2*ENTRIES-1:0] vis
 );
 
-  localparam ENTRIES = `DFC_LPM_ENTRIES;
+  localparam ENTRY_W = `DFC_UPD_LPM_ENTRY_W;
+  localparam INDEX_W = $clog2(ENTRIES);
   localparam LENGTH_W = $clog2(WIDTH + 1);
   localparam GROUP_SIZE = 4;
   localparam GROUPS = ENTRIES / GROUP_SIZE;
@@ -57,6 +59,8 @@ module dfc_lpm_table #(
   reg     [ LENGTH_W-1:0] node_length     [  0:NODES-1];
   reg     [  CLASS_W-1:0] node_class      [  0:NODES-1];
 
+  wire                    entry_exists;
+  wire    [  INDEX_W-1:0] entry_index;
   wire    [ LENGTH_W-1:0] length_clamped;
   reg     [    WIDTH-1:0] prefix_mask;
   integer                 e;
@@ -67,15 +71,24 @@ module dfc_lpm_table #(
   assign class_code = class_code_reg;
   assign vis = vis_reg;
 
+  // Drop writes past the last entry of a reduced table
+  if (ENTRIES < (1 << ENTRY_W)) begin : g_reduced
+    assign entry_exists = (write_entry < ENTRIES[ENTRY_W-1:0]);
+    assign entry_index  = write_entry[INDEX_W-1:0];
+  end else begin : g_full
+    assign entry_exists = 1'b1;
+    assign entry_index  = write_entry;
+  end
+
   // Store entry contents
   assign length_clamped = (write_length > MAX_LENGTH) ? MAX_LENGTH[LENGTH_W-1:0] :
       write_length[LENGTH_W-1:0];
 
   always @(posedge clk) begin
-    if (write_en) begin
-      value_reg[write_entry]  <= write_value;
-      length_reg[write_entry] <= length_clamped;
-      class_reg[write_entry]  <= write_class;
+    if (write_en && entry_exists) begin
+      value_reg[entry_index]  <= write_value;
+      length_reg[entry_index] <= length_clamped;
+      class_reg[entry_index]  <= write_class;
     end
   end
 
@@ -87,10 +100,10 @@ module dfc_lpm_table #(
         vis_next[2*e+!view_copy_epoch] = vis_reg[2*e+view_copy_epoch];
       end
     end
-    if (vis_en) begin
+    if (vis_en && entry_exists) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (vis_we[p]) begin
-          vis_next[2*write_entry+p] = vis_val[p];
+          vis_next[2*entry_index+p] = vis_val[p];
         end
       end
     end

@@ -4,7 +4,8 @@
 
 module dfc_range_table #(
     parameter WIDTH   = 16,
-    parameter CLASS_W = 5
+    parameter CLASS_W = 5,
+    parameter ENTRIES = `DFC_RNG_ENTRIES
 ) (
     input wire clk,
     input wire rst,
@@ -13,20 +14,21 @@ module dfc_range_table #(
     input  wire               epoch,
     output wire [CLASS_W-1:0] class_code,
 
-    input  wire                                write_en,
-    input  wire                                vis_en,
-    input  wire [$clog2(`DFC_RNG_ENTRIES)-1:0] write_entry,
-    input  wire [                   WIDTH-1:0] write_low,
-    input  wire [                   WIDTH-1:0] write_high,
-    input  wire [                 CLASS_W-1:0] write_class,
-    input  wire [                         1:0] vis_we,
-    input  wire [                         1:0] vis_val,
-    input  wire                                view_copy,
-    input  wire                                view_copy_epoch,
-    output wire [      2*`DFC_RNG_ENTRIES-1:0] vis
+    input  wire                            write_en,
+    input  wire                            vis_en,
+    input  wire [`DFC_UPD_RNG_ENTRY_W-1:0] write_entry,
+    input  wire [               WIDTH-1:0] write_low,
+    input  wire [               WIDTH-1:0] write_high,
+    input  wire [             CLASS_W-1:0] write_class,
+    input  wire [                     1:0] vis_we,
+    input  wire [                     1:0] vis_val,
+    input  wire                            view_copy,
+    input  wire                            view_copy_epoch,
+    output wire [           2*ENTRIES-1:0] vis
 );
 
-  localparam ENTRIES = `DFC_RNG_ENTRIES;
+  localparam ENTRY_W = `DFC_UPD_RNG_ENTRY_W;
+  localparam INDEX_W = $clog2(ENTRIES);
 
   // Entries
   reg     [    WIDTH-1:0] low_reg         [0:ENTRIES-1];
@@ -44,18 +46,29 @@ module dfc_range_table #(
   reg     [  CLASS_W-1:0] class_code_next;
   reg     [  CLASS_W-1:0] class_code_reg;
 
+  wire                    entry_exists;
+  wire    [  INDEX_W-1:0] entry_index;
   integer                 e;
   integer                 p;
 
   assign class_code = class_code_reg;
   assign vis = vis_reg;
 
+  // Drop writes past the last entry of a reduced table
+  if (ENTRIES < (1 << ENTRY_W)) begin : g_reduced
+    assign entry_exists = (write_entry < ENTRIES[ENTRY_W-1:0]);
+    assign entry_index  = write_entry[INDEX_W-1:0];
+  end else begin : g_full
+    assign entry_exists = 1'b1;
+    assign entry_index  = write_entry;
+  end
+
   // Store entry contents
   always @(posedge clk) begin
-    if (write_en) begin
-      low_reg[write_entry]   <= write_low;
-      high_reg[write_entry]  <= write_high;
-      class_reg[write_entry] <= write_class;
+    if (write_en && entry_exists) begin
+      low_reg[entry_index]   <= write_low;
+      high_reg[entry_index]  <= write_high;
+      class_reg[entry_index] <= write_class;
     end
   end
 
@@ -67,10 +80,10 @@ module dfc_range_table #(
         vis_next[2*e+!view_copy_epoch] = vis_reg[2*e+view_copy_epoch];
       end
     end
-    if (vis_en) begin
+    if (vis_en && entry_exists) begin
       for (p = 0; p < 2; p = p + 1) begin
         if (vis_we[p]) begin
-          vis_next[2*write_entry+p] = vis_val[p];
+          vis_next[2*entry_index+p] = vis_val[p];
         end
       end
     end
