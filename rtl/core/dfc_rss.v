@@ -2,7 +2,9 @@
 
 `include "dfc_defs.vh"
 
-module dfc_rss (
+module dfc_rss #(
+    parameter RSS_CONTEXTS = 64
+) (
     input wire clk,
     input wire rst,
 
@@ -41,8 +43,9 @@ module dfc_rss (
   localparam LAST_STAGE = `DFC_POST_LAT - 1;
 
   // Contexts, keys and hash types
-  localparam CONTEXTS = 64;
+  localparam CONTEXTS = RSS_CONTEXTS;
   localparam CONTEXT_W = `DFC_UPD_RSS_CONTEXT_W;
+  localparam CONTEXT_SEL_W = $clog2(CONTEXTS);
   localparam KEY_BYTES = 40;
   localparam KEY_W = 8 * KEY_BYTES;
   localparam TYPE_W = 4;
@@ -57,7 +60,7 @@ module dfc_rss (
   localparam ENTRY_SEL_W = 4;
   localparam GROUP_SEL_W = `DFC_UPD_RSS_GROUP_W;
   localparam TABLE_W = GROUP_ENTRIES * QUEUE_W;
-  localparam TABLE_ADDR_W = CONTEXT_W + GROUP_SEL_W;
+  localparam TABLE_ADDR_W = CONTEXT_SEL_W + GROUP_SEL_W;
   localparam TABLE_DEPTH = 1 << TABLE_ADDR_W;
 
   // Tuple and hash
@@ -79,9 +82,12 @@ module dfc_rss (
   wire                        rst_tables;
 
   // Update request
+  wire    [    CONTEXT_W-1:0] upd_context;
+  wire                        upd_context_exists;
+  wire    [CONTEXT_SEL_W-1:0] upd_context_sel;
   reg                         key_write_reg;
   reg     [  TABLE_STAGE-1:0] table_write_pipe_reg;
-  reg     [    CONTEXT_W-1:0] req_context_reg;
+  reg     [CONTEXT_SEL_W-1:0] req_context_reg;
   reg     [  GROUP_SEL_W-1:0] req_group_reg;
   reg     [        KEY_W-1:0] req_data_reg;
   wire                        key_write;
@@ -95,6 +101,8 @@ module dfc_rss (
   // Cycle 0: tuple selection
   wire                        lookup;
   wire    [    CONTEXT_W-1:0] lookup_context;
+  wire                        lookup_context_exists;
+  wire    [CONTEXT_SEL_W-1:0] lookup_context_sel;
   wire    [       TYPE_W-1:0] hash_type;
   wire                        use_inner;
   wire    [8*LAYER_BYTES-1:0] layer;
@@ -117,6 +125,9 @@ module dfc_rss (
   reg     [    CONTEXT_W-1:0] context_2_reg;
   reg     [    CONTEXT_W-1:0] context_3_reg;
   reg     [    CONTEXT_W-1:0] context_4_reg;
+  wire    [CONTEXT_SEL_W-1:0] context_1_sel;
+  wire                        context_4_exists;
+  wire    [CONTEXT_SEL_W-1:0] context_4_sel;
   reg     [      TUPLE_W-1:0] tuple_1_reg;
   reg     [      TUPLE_W-1:0] tuple_2_reg;
   wire    [        KEY_W-1:0] key_rdata;
@@ -155,6 +166,28 @@ module dfc_rss (
       .rst_out(rst_tables)
   );
 
+  // Give contexts past the last one of a reduced unit no storage. Updates to
+  // them are dropped, and lookups read them as never written.
+  assign upd_context = upd_addr[`DFC_UPD_RSS_CONTEXT+:CONTEXT_W];
+
+  if (CONTEXTS < (1 << CONTEXT_W)) begin : g_reduced
+    assign upd_context_exists    = (upd_context < CONTEXTS[CONTEXT_W-1:0]);
+    assign upd_context_sel       = upd_context[CONTEXT_SEL_W-1:0];
+    assign lookup_context_exists = (lookup_context < CONTEXTS[CONTEXT_W-1:0]);
+    assign lookup_context_sel    = lookup_context[CONTEXT_SEL_W-1:0];
+    assign context_1_sel         = context_1_reg[CONTEXT_SEL_W-1:0];
+    assign context_4_exists      = (context_4_reg < CONTEXTS[CONTEXT_W-1:0]);
+    assign context_4_sel         = context_4_reg[CONTEXT_SEL_W-1:0];
+  end else begin : g_full
+    assign upd_context_exists    = 1'b1;
+    assign upd_context_sel       = upd_context;
+    assign lookup_context_exists = 1'b1;
+    assign lookup_context_sel    = lookup_context;
+    assign context_1_sel         = context_1_reg;
+    assign context_4_exists      = 1'b1;
+    assign context_4_sel         = context_4_reg;
+  end
+
   // Accept a request while the marker is here
   assign upd_ready = !rst_unit && upd_valid && (upd_target == `DFC_TGT_RSS) && in_upd;
   assign upd_rsp_valid = 1'b0;
@@ -165,9 +198,10 @@ module dfc_rss (
       key_write_reg        <= 1'b0;
       table_write_pipe_reg <= {TABLE_STAGE{1'b0}};
     end else begin
-      key_write_reg <= upd_ready && (upd_op == `DFC_UOP_RSS_KEY);
+      key_write_reg <= upd_ready && (upd_op == `DFC_UOP_RSS_KEY) && upd_context_exists;
       table_write_pipe_reg <= {
-        table_write_pipe_reg[TABLE_STAGE-2:0], upd_ready && (upd_op == `DFC_UOP_RSS_TABLE)
+        table_write_pipe_reg[TABLE_STAGE-2:0],
+        upd_ready && (upd_op == `DFC_UOP_RSS_TABLE) && upd_context_exists
       };
     end
   end
@@ -176,7 +210,7 @@ module dfc_rss (
   // slot is 16 cycles away, so nothing overwrites them in the meantime.
   always @(posedge clk) begin
     if (upd_ready) begin
-      req_context_reg <= upd_addr[`DFC_UPD_RSS_CONTEXT+:CONTEXT_W];
+      req_context_reg <= upd_context_sel;
       req_group_reg   <= upd_addr[`DFC_UPD_RSS_GROUP+:GROUP_SEL_W];
       req_data_reg    <= upd_data[`DFC_UPD_RSS_KEY+:KEY_W];
     end
@@ -193,8 +227,8 @@ module dfc_rss (
       for (index = 0; index < CONTEXTS; index = index + 1) begin
         hash_type_reg[index] <= {TYPE_W{1'b0}};
       end
-    end else if (upd_ready && (upd_op == `DFC_UOP_RSS_KEY)) begin
-      hash_type_reg[upd_addr[`DFC_UPD_RSS_CONTEXT+:CONTEXT_W]] <= upd_data[`DFC_UPD_RSS_TYPE+:TYPE_W];
+    end else if (upd_ready && (upd_op == `DFC_UOP_RSS_KEY) && upd_context_exists) begin
+      hash_type_reg[upd_context_sel] <= upd_data[`DFC_UPD_RSS_TYPE+:TYPE_W];
     end
   end
 
@@ -209,7 +243,7 @@ module dfc_rss (
   // Pick the layer and the fields
   assign lookup = in_valid && (in_ls[`DFC_LS_FATE+:2] == `DFC_FATE_RSS);
   assign lookup_context = in_ls[`DFC_LS_QUEUE+:CONTEXT_W];
-  assign hash_type = hash_type_reg[lookup_context];
+  assign hash_type = lookup_context_exists ? hash_type_reg[lookup_context_sel] : {TYPE_W{1'b0}};
   assign use_inner = hash_type[TYPE_INNER] && in_hv[TUNNEL_BIT];
   assign layer = use_inner ? in_hv[8*`DFC_HV_INNER+:8*LAYER_BYTES] :
       in_hv[8*`DFC_HV_OUTER+:8*LAYER_BYTES];
@@ -272,7 +306,7 @@ module dfc_rss (
       .clk  (clk),
       .en   (lookup_reg[KEY_STAGE] || key_write),
       .we   (key_write),
-      .addr (key_write ? req_context_reg : context_1_reg),
+      .addr (key_write ? req_context_reg : context_1_sel),
       .wdata(req_data_reg),
       .wmask({KEY_W{1'b1}}),
       .rdata(key_rdata)
@@ -298,7 +332,7 @@ module dfc_rss (
   );
 
   // Indirection RAM, read in cycle 4
-  assign lookup_table_addr = {context_4_reg, hash_4[ENTRY_SEL_W+:GROUP_SEL_W]};
+  assign lookup_table_addr = {context_4_sel, hash_4[ENTRY_SEL_W+:GROUP_SEL_W]};
 
   dfc_ram_sp #(
       .DEPTH(TABLE_DEPTH),
@@ -315,7 +349,7 @@ module dfc_rss (
 
   always @(posedge clk) begin
     hash_5_reg    <= hash_4;
-    written_5_reg <= table_written_reg[lookup_table_addr];
+    written_5_reg <= context_4_exists && table_written_reg[lookup_table_addr];
   end
 
   // Select the entry, 0 from a word never written
