@@ -8,7 +8,9 @@ module dfc_compress_checker #(
     parameter int LOOKUP_OFFSET = `DFC_ING_LAT + `DFC_PARSE_LAT,
     // Registers from the command slice: decode queue, sequencer state, bus
     // register and the compress hop
-    parameter int UPDATE_OFFSET = 4
+    parameter int UPDATE_OFFSET = 4,
+    parameter int LPM_ENTRIES   = `DFC_LPM_ENTRIES,
+    parameter int RNG_ENTRIES   = `DFC_RNG_ENTRIES
 ) (
     input logic clk,
     input logic rst_port,
@@ -34,17 +36,17 @@ module dfc_compress_checker #(
     input logic [    `DFC_TGT_W-1:0] vq_target,
     input logic [             127:0] vq_vis,
 
-    input logic                                          req_valid,
-    input logic [                     `DFC_UPD_OP_W-1:0] req_op,
-    input logic [                                   8:0] req_addr,
-    input logic [                                   1:0] req_vis_we,
-    input logic [2*`DFC_LPM_ENTRIES*`DFC_LPM_TABLES-1:0] lpm_vis,
-    input logic [2*`DFC_RNG_ENTRIES*`DFC_RNG_FIELDS-1:0] rng_vis
+    input logic                                     req_valid,
+    input logic [                `DFC_UPD_OP_W-1:0] req_op,
+    input logic [                              8:0] req_addr,
+    input logic [                              1:0] req_vis_we,
+    input logic [2*LPM_ENTRIES*`DFC_LPM_TABLES-1:0] lpm_vis,
+    input logic [2*RNG_ENTRIES*`DFC_RNG_FIELDS-1:0] rng_vis
 );
 
   localparam int LAT = `DFC_CMP_LAT;
-  localparam int LPM_VIS_W = 2 * `DFC_LPM_ENTRIES;
-  localparam int RNG_VIS_W = 2 * `DFC_RNG_ENTRIES;
+  localparam int LPM_VIS_W = 2 * LPM_ENTRIES;
+  localparam int RNG_VIS_W = 2 * RNG_ENTRIES;
   localparam int USED_CLS_BYTES = `DFC_CLS_SPORT + `DFC_RNG_FIELDS;
 
   int failures = 0;
@@ -75,6 +77,10 @@ module dfc_compress_checker #(
   logic           req_lpm_write;
   logic           req_rng_write;
   logic           req_any_vis;
+  logic           req_lpm_op;
+  logic           req_rng_op;
+  logic           req_lpm_missing;
+  logic           req_rng_missing;
   logic           class_overflow;
 
   // Input history, cleared by reset
@@ -107,9 +113,14 @@ module dfc_compress_checker #(
   assign req_lpm_entry = req_addr[4:0];
   assign req_field = req_addr[4];
   assign req_rng_entry = req_addr[3:0];
-  assign req_lpm_bits = (req_table < `DFC_LPM_TABLES) ?
-      lpm_vis[LPM_VIS_W*req_table+2*req_lpm_entry+:2] : 2'b00;
-  assign req_rng_bits = rng_vis[RNG_VIS_W*req_field+2*req_rng_entry+:2];
+  assign req_lpm_missing = (req_table >= `DFC_LPM_TABLES) || (req_lpm_entry >= LPM_ENTRIES);
+  assign req_rng_missing = (req_rng_entry >= RNG_ENTRIES);
+  assign req_lpm_bits = req_lpm_missing ? 2'b00 :
+      lpm_vis[LPM_VIS_W*req_table+2*req_lpm_entry+:2];
+  assign req_rng_bits = req_rng_missing ? 2'b00 :
+      rng_vis[RNG_VIS_W*req_field+2*req_rng_entry+:2];
+  assign req_lpm_op = req_valid && (req_op inside {`DFC_UOP_LPM_WRITE, `DFC_UOP_LPM_VIS});
+  assign req_rng_op = req_valid && (req_op inside {`DFC_UOP_RNG_WRITE, `DFC_UOP_RNG_VIS});
   assign req_lpm_write = req_valid && (req_op == `DFC_UOP_LPM_WRITE);
   assign req_rng_write = req_valid && (req_op == `DFC_UOP_RNG_WRITE);
   assign req_any_vis = req_valid && (req_vis_we != 2'b00) &&
@@ -241,6 +252,17 @@ module dfc_compress_checker #(
            req_rng_bits);
   end
 
+  // A request that names no existing entry is dropped
+  missing_entry_untouched :
+  assert property (((req_lpm_op && req_lpm_missing) || (req_rng_op && req_rng_missing)) &&
+                   !view_copy |=> $stable(lpm_vis) && $stable(rng_vis))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: request to a missing entry changed visibility (table or field %0d, entry %0d)",
+           req_lpm_op ? req_table : req_field, req_lpm_op ? req_lpm_entry : req_rng_entry);
+  end
+
   vis_changes_only_by_request :
   assert property (settled && !vis_change_last |-> $stable(lpm_vis) && $stable(rng_vis))
   else begin
@@ -249,7 +271,7 @@ module dfc_compress_checker #(
     $error("%m: visibility changed without a request or view copy");
   end
 
-  for (genvar e = 0; e < `DFC_LPM_ENTRIES * `DFC_LPM_TABLES; e++) begin : g_lpm_copy
+  for (genvar e = 0; e < LPM_ENTRIES * `DFC_LPM_TABLES; e++) begin : g_lpm_copy
     view_copy_lpm :
     assert property (view_copy && !req_any_vis |=> lpm_vis[2*e] == lpm_vis[2*e+1])
     else begin
@@ -259,7 +281,7 @@ module dfc_compress_checker #(
     end
   end
 
-  for (genvar e = 0; e < `DFC_RNG_ENTRIES * `DFC_RNG_FIELDS; e++) begin : g_rng_copy
+  for (genvar e = 0; e < RNG_ENTRIES * `DFC_RNG_FIELDS; e++) begin : g_rng_copy
     view_copy_rng :
     assert property (view_copy && !req_any_vis |=> rng_vis[2*e] == rng_vis[2*e+1])
     else begin
@@ -284,7 +306,10 @@ module dfc_compress_checker #(
 
 endmodule
 
-bind dfc_compress dfc_compress_checker u_compress_checker (
+bind dfc_compress dfc_compress_checker #(
+    .LPM_ENTRIES(LPM_ENTRIES),
+    .RNG_ENTRIES(RNG_ENTRIES)
+) u_compress_checker (
     .clk            (clk),
     .rst_port       (rst),
     .rst            (rst_unit),

@@ -7,9 +7,18 @@ module tb_compress;
   localparam int LAT = `DFC_CMP_LAT;
   localparam int RESET_DEPTH = `DFC_RST_UNIT_DEPTH;
   localparam int TABLES = `DFC_LPM_TABLES;
-  localparam int ENTRIES = `DFC_LPM_ENTRIES;
   localparam int FIELDS = `DFC_RNG_FIELDS;
+  // Sizes of a reduced unit
+`ifdef TB_REDUCED
+  localparam int ENTRIES = 8;
+  localparam int RANGES = 4;
+`else
+  localparam int ENTRIES = `DFC_LPM_ENTRIES;
   localparam int RANGES = `DFC_RNG_ENTRIES;
+`endif
+  localparam int ENTRY_SLOTS = 1 << `DFC_UPD_LPM_ENTRY_W;
+  localparam int RANGE_SLOTS = 1 << `DFC_UPD_RNG_ENTRY_W;
+  localparam int MIN_MISSING = 50;
   localparam int RANDOM_CYCLES = 40000;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int MIN_HITS = 20;
@@ -74,7 +83,10 @@ module tb_compress;
   logic  [                4:0] vq_addr;
   logic  [              127:0] vq_vis;
 
-  dfc_compress u_dut (
+  dfc_compress #(
+      .LPM_ENTRIES(ENTRIES),
+      .RNG_ENTRIES(RANGES)
+  ) u_dut (
       .clk            (clk),
       .rst            (rst),
       .in_valid       (in_valid),
@@ -151,6 +163,7 @@ module tb_compress;
   int               requests_done = 0;
   int               view_copies = 0;
   int               queries_checked = 0;
+  int               missing_updates = 0;
   int               lpm_hits               [TABLES];
   int               rng_hits               [FIELDS];
   int               lpm_misses             [TABLES];
@@ -329,6 +342,12 @@ module tb_compress;
     return hv;
   endfunction
 
+  // Entry of a request, now and then past the end of a reduced table
+  function automatic int request_entry(int size, int slots);
+    if (size < slots && $urandom_range(7) == 0) return $urandom_range(slots - 1, size);
+    return $urandom_range(size - 1);
+  endfunction
+
   // Engine side: make the next request
   function automatic request_t random_request();
     request_t r;
@@ -354,9 +373,11 @@ module tb_compress;
     ))
       0, 1, 2, 3: begin
         t = $urandom_range(TABLES - 1);
-        e = $urandom_range(ENTRIES - 1);
+        e = request_entry(ENTRIES, ENTRY_SLOTS);
         r.addr[8:0] = {4'(t), 5'(e)};
-        if (lpm_vis[t][e] != 2'b00) begin
+        if (e >= ENTRIES) begin
+          r.op = ($urandom_range(1) == 0) ? `DFC_UOP_LPM_WRITE : `DFC_UOP_LPM_VIS;
+        end else if (lpm_vis[t][e] != 2'b00) begin
           r.op = `DFC_UOP_LPM_VIS;
         end else begin
           int width = field_width(t);
@@ -380,15 +401,17 @@ module tb_compress;
       end
       4, 5: begin
         t = $urandom_range(TABLES - 1);
-        e = $urandom_range(ENTRIES - 1);
+        e = request_entry(ENTRIES, ENTRY_SLOTS);
         r.addr[8:0] = {4'(t), 5'(e)};
         r.op = `DFC_UOP_LPM_VIS;
       end
       6, 7, 8: begin
         t = $urandom_range(FIELDS - 1);
-        e = $urandom_range(RANGES - 1);
+        e = request_entry(RANGES, RANGE_SLOTS);
         r.addr[4:0] = {1'(t), 4'(e)};
-        if (rng_vis[t][e] != 2'b00) begin
+        if (e >= RANGES) begin
+          r.op = ($urandom_range(1) == 0) ? `DFC_UOP_RNG_WRITE : `DFC_UOP_RNG_VIS;
+        end else if (rng_vis[t][e] != 2'b00) begin
           r.op = `DFC_UOP_RNG_VIS;
         end else begin
           logic [15:0] low = 16'($urandom());
@@ -400,22 +423,30 @@ module tb_compress;
       end
       default: begin
         t = $urandom_range(FIELDS - 1);
-        e = $urandom_range(RANGES - 1);
+        e = request_entry(RANGES, RANGE_SLOTS);
         r.addr[4:0] = {1'(t), 4'(e)};
         r.op = `DFC_UOP_RNG_VIS;
       end
     endcase
 
     // Never expose an entry whose contents were not written
-    if (r.op == `DFC_UOP_LPM_VIS && !lpm_written[r.addr[8:5]][r.addr[4:0]]) r.vis_val = 2'b00;
-    if (r.op == `DFC_UOP_RNG_VIS && !rng_written[r.addr[4]][r.addr[3:0]]) r.vis_val = 2'b00;
+    if (r.op == `DFC_UOP_LPM_VIS && r.addr[4:0] < ENTRIES && !lpm_written[r.addr[8:5]][r.addr[4:0]])
+      r.vis_val = 2'b00;
+    if (r.op == `DFC_UOP_RNG_VIS && r.addr[3:0] < RANGES && !rng_written[r.addr[4]][r.addr[3:0]])
+      r.vis_val = 2'b00;
     return r;
   endfunction
 
-  // Apply an accepted request to the reference tables
+  // Apply an accepted request to the reference tables. A request to an
+  // entry past the end of a reduced table changes nothing.
   task automatic apply_request(request_t r);
     int t;
     int e;
+    if (r.op inside {`DFC_UOP_LPM_WRITE, `DFC_UOP_LPM_VIS} ? r.addr[4:0] >= ENTRIES :
+        r.addr[3:0] >= RANGES) begin
+      missing_updates++;
+      return;
+    end
     case (r.op)
       `DFC_UOP_LPM_WRITE, `DFC_UOP_LPM_VIS: begin
         t = r.addr[8:5];
@@ -672,8 +703,8 @@ module tb_compress;
     for (int round = 0; round < 8; round++) begin
       run_traffic(RANDOM_CYCLES / 8, 85);
       run_view_copy();
-      $display("  round %0d: %0d headers, %0d updates, %0d queries checked, %0d errors", round,
-               headers_checked, requests_done, queries_checked, errors);
+      $display("  round %0d: %0d headers, %0d updates (%0d missing), %0d queries, %0d errors",
+               round, headers_checked, requests_done, missing_updates, queries_checked, errors);
     end
 
     $display("reset in mid-traffic, then a marker and a header as soon as they can come");
@@ -700,6 +731,14 @@ module tb_compress;
         errors++;
       end
     end
+
+    // A reduced run must have sent enough updates past the table ends
+    if ((ENTRIES < ENTRY_SLOTS || RANGES < RANGE_SLOTS) && missing_updates < MIN_MISSING) begin
+      $error("only %0d updates named missing entries", missing_updates);
+      errors++;
+    end
+    $display("%0d LPM entries, %0d range entries, %0d updates to missing entries", ENTRIES, RANGES,
+             missing_updates);
 
     failures = dfc_check_pkg::failures;
     $display(
