@@ -10,7 +10,8 @@ module dfc_rss_checker #(
     parameter int LOOKUP_OFFSET = `DFC_L(1) - `DFC_POST_LAT - `DFC_RESULT_LAT,
     // Registers from the command slice: the decoder's order queue, the
     // sequencer state, the engine's bus request and the post hop
-    parameter int UPDATE_OFFSET = 4
+    parameter int UPDATE_OFFSET = 4,
+    parameter int CONTEXTS      = 64
 ) (
     input logic clk,
     input logic rst_port,
@@ -26,20 +27,21 @@ module dfc_rss_checker #(
     input logic                      upd_valid,
     input logic [    `DFC_TGT_W-1:0] upd_target,
     input logic [ `DFC_UPD_OP_W-1:0] upd_op,
+    input logic [`DFC_UPD_ADDR_W-1:0] upd_addr,
     input logic                      upd_ready,
     input logic                      upd_rsp_valid,
     input logic [`DFC_UPD_RSP_W-1:0] upd_rsp_data,
 
-    input logic         lookup,
-    input logic [  6:1] lookup_stages,
-    input logic         key_write,
-    input logic         table_write,
-    input logic [  3:0] hash_types   [64],
-    input logic [511:0] table_written
+    input logic                  lookup,
+    input logic [           5:0] lookup_context,
+    input logic [           6:1] lookup_stages,
+    input logic                  key_write,
+    input logic                  table_write,
+    input logic [           3:0] hash_types   [CONTEXTS],
+    input logic [8*CONTEXTS-1:0] table_written
 );
 
   localparam int LAT = `DFC_POST_LAT;
-  localparam int CONTEXTS = 64;
   localparam int KEY_STAGE = 1;
   localparam int TABLE_STAGE = 4;
 
@@ -114,15 +116,21 @@ module dfc_rss_checker #(
 
   // Lookup and handshake history
   logic [LAT-1:0] lookup_history;
+  logic [LAT-1:0] missing_history;
   logic [TABLE_STAGE-2:0] ready_history;
+  logic upd_missing;
+
+  assign upd_missing = upd_ready && (upd_addr[5:0] >= CONTEXTS);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      lookup_history <= '0;
-      ready_history  <= '0;
+      lookup_history  <= '0;
+      missing_history <= '0;
+      ready_history   <= '0;
     end else begin
-      lookup_history <= {lookup_history[LAT-2:0], lookup};
-      ready_history  <= {ready_history[TABLE_STAGE-3:0], upd_ready};
+      lookup_history  <= {lookup_history[LAT-2:0], lookup};
+      missing_history <= {missing_history[LAT-2:0], lookup && (lookup_context >= CONTEXTS)};
+      ready_history   <= {ready_history[TABLE_STAGE-3:0], upd_ready};
     end
   end
 
@@ -220,16 +228,44 @@ module dfc_rss_checker #(
     $error("%m: hash %08h with rss_valid low", out_rss_hash);
   end
 
-  // The table copy clears the hash types and the written flags
+  // Hash types as one vector
+  logic [4*CONTEXTS-1:0] types_packed;
   logic types_zero;
 
   always_comb begin
-    types_zero = 1'b1;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (hash_types[c] != '0) types_zero = 1'b0;
-    end
+    for (int c = 0; c < CONTEXTS; c++) types_packed[4*c+:4] = hash_types[c];
+    types_zero = (types_packed == '0);
   end
 
+  // Contexts past the last one of a reduced unit take no update and read
+  // as never written
+  missing_context_empty :
+  assert property (missing_history[LAT-1] |->
+      !out_rss_valid && out_rss_hash == '0 && out_rss_queue == '0)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: hash %08h queue %0d valid %0b from a missing context", out_rss_hash,
+           out_rss_queue, out_rss_valid);
+  end
+
+  missing_context_untouched :
+  assert property (upd_missing |=> $stable(types_packed))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: update of missing context %0d changed a hash type", $past(upd_addr[5:0]));
+  end
+
+  missing_context_no_write :
+  assert property (upd_missing |=> !key_write ##3 !table_write)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: update of a missing context reached a RAM");
+  end
+
+  // The table copy clears the hash types and the written flags
   empty_after_reset :
   assert property (@(posedge clk) disable iff (1'b0)
                    cycles_run > GROUP_DEPTH && $fell(rst_tables) |->
@@ -242,7 +278,9 @@ module dfc_rss_checker #(
 
 endmodule
 
-bind dfc_rss dfc_rss_checker u_rss_checker (
+bind dfc_rss dfc_rss_checker #(
+    .CONTEXTS(RSS_CONTEXTS)
+) u_rss_checker (
     .clk          (clk),
     .rst_port     (rst),
     .rst          (rst_unit),
@@ -255,10 +293,12 @@ bind dfc_rss dfc_rss_checker u_rss_checker (
     .upd_valid    (upd_valid),
     .upd_target   (upd_target),
     .upd_op       (upd_op),
+    .upd_addr     (upd_addr),
     .upd_ready    (upd_ready),
     .upd_rsp_valid(upd_rsp_valid),
     .upd_rsp_data (upd_rsp_data),
     .lookup       (lookup),
+    .lookup_context(lookup_context),
     .lookup_stages(lookup_reg),
     .key_write    (key_write),
     .table_write  (table_write),

@@ -14,7 +14,14 @@ module tb_rss;
   localparam int FRAME = `DFC_SLOT_FRAME;
   localparam int UPD_SLOT_A = `DFC_SLOT_UPD_A;
   localparam int UPD_SLOT_B = `DFC_SLOT_UPD_B;
+  // Sizes of a reduced unit
+`ifdef TB_REDUCED
+  localparam int CONTEXTS = 4;
+`else
   localparam int CONTEXTS = 64;
+`endif
+  localparam int CONTEXT_SLOTS = 1 << `DFC_UPD_RSS_CONTEXT_W;
+  localparam int MIN_MISSING = 50;
   localparam int ENTRIES = 128;
   localparam int GROUPS = 8;
   localparam int GROUP_ENTRIES = 16;
@@ -90,7 +97,9 @@ module tb_rss;
 
   always #5 clk = !clk;
 
-  dfc_rss u_dut (
+  dfc_rss #(
+      .RSS_CONTEXTS(CONTEXTS)
+  ) u_dut (
       .clk          (clk),
       .rst          (rst),
       .in_valid     (in_valid),
@@ -149,6 +158,8 @@ module tb_rss;
   int published_checked;
   int updates_taken;
   int focus_headers;
+  int missing_updates;
+  int missing_lookups;
   int focus_group_hits;
   int resets_done;
   int type_seen[16][2];
@@ -199,9 +210,20 @@ module tb_rss;
   bit [31:0] v6_hash_addr[3] = '{32'h2cc18cd5, 32'h0f0c461c, 32'h4b61e985};
   bit [31:0] v6_hash_ports[3] = '{32'h40207d3d, 32'hdde51bbf, 32'h02d1feef};
 
-  // Contexts given the standard key, outer then inner layer
-  localparam int PUBLISHED_BASE = 40;
+  // Contexts given the standard key, outer then inner layer, in batches as
+  // many as the contexts
+  localparam int PUBLISHED_BATCH = (CONTEXTS < 8) ? CONTEXTS : 8;
+  localparam int PUBLISHED_BASE = (CONTEXTS < 48) ? 0 : 40;
   bit [3:0] published_types[8] = '{4'h1, 4'h5, 4'h2, 4'h6, 4'h9, 4'hd, 4'ha, 4'he};
+
+  // Context of a request or header, now and then past the last one of a
+  // reduced unit
+  function automatic int random_context(input int low, input int high);
+    if (CONTEXTS < CONTEXT_SLOTS && $urandom_range(7) == 0) begin
+      return $urandom_range(CONTEXT_SLOTS - 1, CONTEXTS);
+    end
+    return $urandom_range(high, low);
+  endfunction
 
   // Random values
   function automatic key_t random_key();
@@ -291,7 +313,7 @@ module tb_rss;
     set_layer(header.hv, `DFC_HV_INNER, $urandom_range(2), random_l4());
     set_tunnel(header.hv, $urandom_range(1));
     if ($urandom_range(99) < rss_percent) begin
-      set_rss(header, $urandom_range(context_high, context_low));
+      set_rss(header, random_context(context_low, context_high));
     end else begin
       header.ls[`DFC_LS_FATE+:2] = 2'($urandom_range(2));
     end
@@ -354,6 +376,7 @@ module tb_rss;
     result.what = header.what;
     if (!(header.ls[`DFC_LS_FATE+:2] == `DFC_FATE_RSS)) return result;
     rss_context = int'(header.ls[`DFC_LS_QUEUE+:6]);
+    if (rss_context >= CONTEXTS) return result;
     tuple_of(header.hv, model_type[rss_context], tuple, inner);
     if (tuple.size() > 0) begin
       result.valid = 1'b1;
@@ -400,6 +423,10 @@ module tb_rss;
   function automatic void apply_request(input request_t request);
     int rss_context = int'(request.addr[5:0]);
     int group = int'(request.addr[8:6]);
+    if (rss_context >= CONTEXTS) begin
+      missing_updates++;
+      return;
+    end
     if (request.op == OP_KEY_WRITE) begin
       model_key[rss_context]  = request.data[KEY_W-1:0];
       model_type[rss_context] = request.data[KEY_W+:4];
@@ -419,7 +446,7 @@ module tb_rss;
   function automatic header_t focus_header(input request_t request);
     int rss_context = int'(request.addr[5:0]);
     int group = int'(request.addr[8:6]);
-    bit [3:0] hash_type = model_type[rss_context];
+    bit [3:0] hash_type = (rss_context < CONTEXTS) ? model_type[rss_context] : 4'h0;
     header_t header;
     expect_t guess;
     if (request.op == OP_KEY_WRITE) begin
@@ -593,8 +620,12 @@ module tb_rss;
       if (header.ls[`DFC_LS_FATE+:2] == `DFC_FATE_RSS) begin
         int rss_context = int'(header.ls[`DFC_LS_QUEUE+:6]);
         bit [15:0] flags = {header.hv[8*`DFC_HV_PFLAGS+:8], header.hv[8*(`DFC_HV_PFLAGS+1)+:8]};
-        type_seen[model_type[rss_context]][flags[`DFC_PF_TUNNEL]]++;
-        if (want.valid) type_hashed[model_type[rss_context]][flags[`DFC_PF_TUNNEL]]++;
+        if (rss_context < CONTEXTS) begin
+          type_seen[model_type[rss_context]][flags[`DFC_PF_TUNNEL]]++;
+          if (want.valid) type_hashed[model_type[rss_context]][flags[`DFC_PF_TUNNEL]]++;
+        end else begin
+          missing_lookups++;
+        end
       end
       expect_queue.push_back(want);
     end
@@ -652,39 +683,42 @@ module tb_rss;
     end
     $display("tb_rss: reference model checked against the published vectors");
 
-    // Load the standard key and full tables
-    for (int p = 0; p < 8; p++) begin
-      request_queue.push_back(key_request(PUBLISHED_BASE + p, key, published_types[p]));
-      for (int g = 0; g < GROUPS; g++) request_queue.push_back(table_request(PUBLISHED_BASE + p, g));
-    end
-    run_until_updated();
-
-    // Each vector in the outer layer and, under a tunnel, in the inner one
-    for (int p = 0; p < 8; p++) begin
-      bit [3:0] hash_type = published_types[p];
-      int count = hash_type[0] ? 5 : 3;
-      for (int v = 0; v < count; v++) begin
-        header_t header = header_for(PUBLISHED_BASE + p, hash_type);
-        int base = hash_type[3] ? `DFC_HV_INNER : `DFC_HV_OUTER;
-        set_layer(header.hv, base, hash_type[0] ? L3_IPV4 : L3_IPV6, `DFC_L4_TCP);
-        if (hash_type[0]) begin
-          put_bytes(header.hv, base + `DFC_L_SRC + 12, 128'(v4_src[v]), 4);
-          put_bytes(header.hv, base + `DFC_L_DST + 12, 128'(v4_dst[v]), 4);
-          header.published_hash = hash_type[2] ? v4_hash_ports[v] : v4_hash_addr[v];
-        end else begin
-          put_bytes(header.hv, base + `DFC_L_SRC, v6_src[v], 16);
-          put_bytes(header.hv, base + `DFC_L_DST, v6_dst[v], 16);
-          header.published_hash = hash_type[2] ? v6_hash_ports[v] : v6_hash_addr[v];
-        end
-        put_bytes(header.hv, base + `DFC_L_SPORT, 128'(hash_type[0] ? v4_sport[v] : v6_sport[v]), 2);
-        put_bytes(header.hv, base + `DFC_L_DPORT, 128'(hash_type[0] ? v4_dport[v] : v6_dport[v]), 2);
-        header.published = 1'b1;
-        header.what = $sformatf("published %s vector %0d, type %h", hash_type[0] ? "IPv4" : "IPv6",
-                                v, hash_type);
-        header_queue.push_back(header);
+    for (int first = 0; first < 8; first += PUBLISHED_BATCH) begin
+      // Load the standard key and full tables
+      for (int p = first; p < first + PUBLISHED_BATCH; p++) begin
+        int rss_context = PUBLISHED_BASE + p - first;
+        request_queue.push_back(key_request(rss_context, key, published_types[p]));
+        for (int g = 0; g < GROUPS; g++) request_queue.push_back(table_request(rss_context, g));
       end
+      run_until_updated();
+
+      // Each vector in the outer layer and, under a tunnel, in the inner one
+      for (int p = first; p < first + PUBLISHED_BATCH; p++) begin
+        bit [3:0] hash_type = published_types[p];
+        int count = hash_type[0] ? 5 : 3;
+        for (int v = 0; v < count; v++) begin
+          header_t header = header_for(PUBLISHED_BASE + p - first, hash_type);
+          int base = hash_type[3] ? `DFC_HV_INNER : `DFC_HV_OUTER;
+          set_layer(header.hv, base, hash_type[0] ? L3_IPV4 : L3_IPV6, `DFC_L4_TCP);
+          if (hash_type[0]) begin
+            put_bytes(header.hv, base + `DFC_L_SRC + 12, 128'(v4_src[v]), 4);
+            put_bytes(header.hv, base + `DFC_L_DST + 12, 128'(v4_dst[v]), 4);
+            header.published_hash = hash_type[2] ? v4_hash_ports[v] : v4_hash_addr[v];
+          end else begin
+            put_bytes(header.hv, base + `DFC_L_SRC, v6_src[v], 16);
+            put_bytes(header.hv, base + `DFC_L_DST, v6_dst[v], 16);
+            header.published_hash = hash_type[2] ? v6_hash_ports[v] : v6_hash_addr[v];
+          end
+          put_bytes(header.hv, base + `DFC_L_SPORT, 128'(hash_type[0] ? v4_sport[v] : v6_sport[v]), 2);
+          put_bytes(header.hv, base + `DFC_L_DPORT, 128'(hash_type[0] ? v4_dport[v] : v6_dport[v]), 2);
+          header.published = 1'b1;
+          header.what = $sformatf("published %s vector %0d, type %h", hash_type[0] ? "IPv4" : "IPv6",
+                                  v, hash_type);
+          header_queue.push_back(header);
+        end
+      end
+      run_until_updated();
     end
-    run_until_updated();
   endtask
 
   // Keys for every hash type, and tables
@@ -706,9 +740,9 @@ module tb_rss;
     for (int f = 0; f < frames; f++) begin
       for (int s = 0; s < 2; s++) begin
         case ($urandom_range(9))
-          0, 1, 2, 3: request_queue.push_back(table_request($urandom_range(CONTEXTS - 1),
+          0, 1, 2, 3: request_queue.push_back(table_request(random_context(0, CONTEXTS - 1),
                                                            $urandom_range(GROUPS - 1)));
-          4, 5, 6:    request_queue.push_back(key_request($urandom_range(CONTEXTS - 1),
+          4, 5, 6:    request_queue.push_back(key_request(random_context(0, CONTEXTS - 1),
                                                          random_key(), 4'($urandom())));
           7:          request_queue.push_back(other_request());
           default:    ;
@@ -818,11 +852,21 @@ module tb_rss;
       $error("no header was driven while the reset copy was high");
     end
 
+    // A reduced run must have sent enough updates and headers past the last context
+    if (CONTEXTS < CONTEXT_SLOTS &&
+        (missing_updates < MIN_MISSING || missing_lookups < MIN_MISSING)) begin
+      errors++;
+      $error("only %0d updates and %0d headers named missing contexts", missing_updates,
+             missing_lookups);
+    end
+
     $display("tb_rss: %0d cycles, %0d headers checked (%0d hashed, %0d published), %0d updates",
              cycle, headers_checked, hashed_checked, published_checked, updates_taken);
     $display("tb_rss: %0d headers next to updates (%0d in the written group), %0d resets",
              focus_headers, focus_group_hits, resets_done);
     $display("tb_rss: %0d headers while the reset copy was high", junk_headers);
+    $display("tb_rss: %0d contexts, %0d updates and %0d headers to missing contexts", CONTEXTS,
+             missing_updates, missing_lookups);
     $display("tb_rss: %0d testbench errors, %0d assertion failures in the checkers", errors,
              dfc_check_pkg::failures);
     if (errors == 0 && dfc_check_pkg::failures == 0) begin
