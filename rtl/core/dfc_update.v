@@ -3,14 +3,19 @@
 `include "dfc_defs.vh"
 
 module dfc_update #(
-    parameter DIRECTION  = 0,
-    parameter NUM_STAGES = 4,
-    parameter WC_RULES   = 1024,
+    parameter DIRECTION    = 0,
+    parameter NUM_STAGES   = 4,
+    parameter WC_RULES     = 1024,
     // Bucket indices come back in the search responses, so the size is not used here
     /* verilator lint_off UNUSEDPARAM */
-    parameter EX_BUCKETS = 1024,
+    parameter EX_BUCKETS   = 1024,
     /* verilator lint_on UNUSEDPARAM */
-    parameter L          = 60
+    parameter L            = 60,
+    parameter LPM_ENTRIES  = `DFC_LPM_ENTRIES,
+    parameter RNG_ENTRIES  = `DFC_RNG_ENTRIES,
+    parameter COUNTERS     = 4096,
+    parameter METERS       = 1024,
+    parameter RSS_CONTEXTS = 64
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -207,9 +212,14 @@ module dfc_update #(
   assign cmd_tready = decode_tready && !engine_ignored;
 
   dfc_update_decode #(
-      .DIRECTION (DIRECTION),
-      .NUM_STAGES(NUM_STAGES),
-      .WC_RULES  (WC_RULES)
+      .DIRECTION   (DIRECTION),
+      .NUM_STAGES  (NUM_STAGES),
+      .WC_RULES    (WC_RULES),
+      .LPM_ENTRIES (LPM_ENTRIES),
+      .RNG_ENTRIES (RNG_ENTRIES),
+      .COUNTERS    (COUNTERS),
+      .METERS      (METERS),
+      .RSS_CONTEXTS(RSS_CONTEXTS)
   ) u_decode (
       .clk            (clk),
       .rst            (engine_rst),

@@ -3,9 +3,14 @@
 `include "dfc_defs.vh"
 
 module dfc_update_decode #(
-    parameter DIRECTION  = 0,
-    parameter NUM_STAGES = 4,
-    parameter WC_RULES   = 1024
+    parameter DIRECTION    = 0,
+    parameter NUM_STAGES   = 4,
+    parameter WC_RULES     = 1024,
+    parameter LPM_ENTRIES  = `DFC_LPM_ENTRIES,
+    parameter RNG_ENTRIES  = `DFC_RNG_ENTRIES,
+    parameter COUNTERS     = 4096,
+    parameter METERS       = 1024,
+    parameter RSS_CONTEXTS = 64
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -39,7 +44,6 @@ module dfc_update_decode #(
 );
 
   localparam DIR_RECEIVE = 0;
-  localparam RSS_CONTEXTS = 64;
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
   localparam SEGMENTS = WC_RULES / SEG_RULES + `DFC_WC_SPARE_SEGS;
   localparam [2:0] STAGE_LIMIT = NUM_STAGES[2:0];
@@ -47,9 +51,13 @@ module dfc_update_decode #(
   localparam PROFILE_BITS = 3 * `DFC_CMD_W;
   localparam QUEUE_DEPTH = 4;
 
-  // Both meter commands take a 16-bit index, so 1,024 or more sets one of bits 79:74
-  localparam METER_INDEX_END = `DFC_CMD_MTR_METER + `DFC_UPD_MTR_METER_W;
-  localparam METER_INDEX_TOP = `DFC_CMD_MTR_CONFIG - 1;
+  // Table sizes, one bit wider than the fields that index them
+  localparam [5:0] LPM_LIMIT = LPM_ENTRIES[5:0];
+  localparam [4:0] RNG_LIMIT = RNG_ENTRIES[4:0];
+  localparam [12:0] COUNTER_LIMIT = COUNTERS[12:0];
+  localparam [16:0] METER_LIMIT = METERS[16:0];
+  localparam [12:0] CONTEXT_LIMIT = RSS_CONTEXTS[12:0];
+  localparam COUNTER_W = `DFC_UPD_CNT_INDEX_W;
 
   // Field widths of the prefix tables
   localparam [7:0] WIDTH_ETYPE = 8'd16;
@@ -140,22 +148,28 @@ module dfc_update_decode #(
   assign burst_now = in_cmd_reg ? cur_burst_reg : beat_is_burst;
   assign bank_now = in_cmd_reg ? cur_bank_reg : free_bank;
 
-  // Action checks, which read only the jump, counter and fate fields
+  // Action checks, which read only the jump, counter, meter and fate fields
   /* verilator lint_off UNUSEDSIGNAL */
   function action_bad;
     input [`DFC_ACT_W-1:0] action;
     input [1:0] stage;
     reg [1:0] jump_stage;
     reg [1:0] cnt_bank;
+    reg [COUNTER_W-1:0] cnt_index;
+    reg [`DFC_ACT_MTR_W-1:0] meter;
     reg [`DFC_ACT_QUEUE_W-1:0] queue;
     begin
       jump_stage = action[`DFC_ACT_JUMP_STAGE+:2];
       cnt_bank = action[`DFC_ACT_CNT+`DFC_ACT_CNT_W-2+:2];
+      cnt_index = action[`DFC_ACT_CNT+:COUNTER_W];
+      meter = action[`DFC_ACT_MTR+:`DFC_ACT_MTR_W];
       queue = action[`DFC_ACT_QUEUE+:`DFC_ACT_QUEUE_W];
       action_bad = (action[`DFC_ACT_JUMP_V] &&
                     ((jump_stage <= stage) || ({1'b0, jump_stage} >= STAGE_LIMIT))) ||
           ((DIRECTION == DIR_RECEIVE) && action[`DFC_ACT_CNT_V] && (cnt_bank != stage)) ||
-          ((action[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) && (queue >= RSS_CONTEXTS));
+          (action[`DFC_ACT_CNT_V] && ({1'b0, cnt_index} >= COUNTER_LIMIT)) ||
+          (action[`DFC_ACT_MTR_V] && ({7'd0, meter} >= METER_LIMIT)) ||
+          ((action[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) && ({1'b0, queue} >= CONTEXT_LIMIT));
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -237,18 +251,25 @@ module dfc_update_decode #(
                   s_cmd_tdata[67:64]
               )) || lpm_class_bad(
                   s_cmd_tdata[67:64], s_cmd_tdata[95:88]
-              )) begin
+              ) || ({1'b0, s_cmd_tdata[76:72]} >= LPM_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_LPM_DELETE: begin
-          if (s_cmd_tdata[67:64] >= `DFC_LPM_TABLES) begin
+          if ((s_cmd_tdata[67:64] >= `DFC_LPM_TABLES) ||
+              ({1'b0, s_cmd_tdata[76:72]} >= LPM_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RNG_WRITE: begin
           if ((s_cmd_tdata[111:96] > s_cmd_tdata[127:112]) || (s_cmd_tdata[87:80] == 8'd0) ||
-              ((s_cmd_tdata[87:80] >> `DFC_CLSW_RNG) != 8'd0)) begin
+              ((s_cmd_tdata[87:80] >> `DFC_CLSW_RNG) != 8'd0) ||
+              ({1'b0, s_cmd_tdata[75:72]} >= RNG_LIMIT)) begin
+            arg_bad = 1'b1;
+          end
+        end
+        `DFC_OP_RNG_DELETE: begin
+          if ({1'b0, s_cmd_tdata[75:72]} >= RNG_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
@@ -269,18 +290,26 @@ module dfc_update_decode #(
             arg_bad = 1'b1;
           end
         end
+        `DFC_OP_CNT_READ: begin
+          if ({1'b0, s_cmd_tdata[83:72]} >= COUNTER_LIMIT) begin
+            arg_bad = 1'b1;
+          end
+        end
         `DFC_OP_MTR_CONFIG, `DFC_OP_MTR_READ: begin
-          if (|s_cmd_tdata[METER_INDEX_TOP:METER_INDEX_END]) begin
+          if ({1'b0, s_cmd_tdata[79:64]} >= METER_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RSS_KEY: begin
-          if (s_cmd_tdata[79:76] != 4'd0) begin
+          if ((s_cmd_tdata[79:76] != 4'd0) || ({7'd0, s_cmd_tdata[69:64]} >= CONTEXT_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RSS_TABLE: begin
           if (s_cmd_tdata[75:72] != 4'd0) begin
+            arg_bad = 1'b1;
+          end
+          if ({7'd0, s_cmd_tdata[69:64]} >= CONTEXT_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
