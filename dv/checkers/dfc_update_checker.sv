@@ -6,6 +6,7 @@ module dfc_update_checker #(
     parameter int CPL_DEPTH   = 4,
     parameter int CPL_ENTRY_W = `DFC_CPL_W,
     parameter int RESET_DEPTH = `DFC_RST_UNIT_DEPTH,
+    parameter int METERS      = 1024,
     // Registers from the port to the engine: the command slice's output beat
     parameter int CMD_OFFSET  = 1
 ) (
@@ -206,7 +207,7 @@ module dfc_update_checker #(
     $error("read op %0d of target %0d carries a mask or data it does not use", upd_op, upd_target);
   end
 
-  // Commands in arrival order, with a flag for a meter index of 1,024 or more
+  // Commands in arrival order, with a flag for a meter index past the last meter
   logic [24:0] order_q      [$];
   logic [24:0] pending_head;
   logic [24:0] beat_head;
@@ -221,7 +222,7 @@ module dfc_update_checker #(
   assign beat_opcode = s_cmd_tdata[`DFC_CMD_OPCODE+:8];
   assign beat_head = {
     ((beat_opcode == `DFC_OP_MTR_CONFIG) || (beat_opcode == `DFC_OP_MTR_READ)) &&
-        (|s_cmd_tdata[`DFC_CMD_MTR_CONFIG-1:`DFC_CMD_MTR_METER+`DFC_UPD_MTR_METER_W]),
+        (int'(s_cmd_tdata[`DFC_CMD_MTR_METER+:16]) >= METERS),
     s_cmd_tdata[`DFC_CMD_TAG+:16],
     beat_opcode
   };
@@ -266,7 +267,7 @@ module dfc_update_checker #(
   else begin
     failures++;
     dfc_check_pkg::count_failure();
-    $error("meter command with an index of 1,024 or more completed OK");
+    $error("meter command with an index of %0d or more completed OK", METERS);
   end
 
   // Nothing but burst rows and actions between a commit's arm and its view copy
@@ -372,7 +373,8 @@ endmodule
 
 bind dfc_update dfc_update_checker #(
     .CPL_DEPTH  (CPL_DEPTH),
-    .CPL_ENTRY_W(CPL_ENTRY_W)
+    .CPL_ENTRY_W(CPL_ENTRY_W),
+    .METERS     (METERS)
 ) u_update_checker (
     .clk           (clk),
     .rst           (rst),

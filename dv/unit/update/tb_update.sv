@@ -4,7 +4,12 @@
 
 module tb_update;
 
-`ifdef TB_TRANSMIT
+`ifdef TB_REDUCED
+  localparam int DIRECTION = 1;
+  localparam int NUM_STAGES = 1;
+  localparam int WC_RULES = 64;
+  localparam int EX_BUCKETS = 256;
+`elsif TB_TRANSMIT
   localparam int DIRECTION = 1;
   localparam int NUM_STAGES = 1;
   localparam int WC_RULES = 512;
@@ -44,10 +49,23 @@ module tb_update;
   localparam int HOP_COMPRESS = 0;
   localparam int HOP_POST = NUM_STAGES + 1;
 
-  // Counter, meter and RSS sizes
+  // Prefix, range, counter, meter and RSS sizes. The reduced run takes sizes
+  // that the random commands reach past, so both sides of every limit are sent.
+`ifdef TB_REDUCED
+  localparam int LPM_ENTRIES = 4;
+  localparam int RNG_ENTRIES = 2;
+  localparam int COUNTERS = 4;
+  localparam int METERS = 4;
+  localparam int CONTEXTS = 4;
+  localparam int RANDOM_LPM_ENTRY = 7;
+`else
+  localparam int LPM_ENTRIES = `DFC_LPM_ENTRIES;
+  localparam int RNG_ENTRIES = `DFC_RNG_ENTRIES;
   localparam int COUNTERS = 4096;
   localparam int METERS = 1024;
   localparam int CONTEXTS = 64;
+  localparam int RANDOM_LPM_ENTRY = 3;
+`endif
   localparam int TABLE_GROUPS = 8;
   localparam int MTR_CFG_W = 131;
   localparam int TOKEN_W = `DFC_MTR_TOKEN_W;
@@ -133,8 +151,13 @@ module tb_update;
       .DIRECTION (DIRECTION),
       .NUM_STAGES(NUM_STAGES),
       .WC_RULES  (WC_RULES),
-      .EX_BUCKETS(EX_BUCKETS),
-      .L         (LATENCY)
+      .EX_BUCKETS  (EX_BUCKETS),
+      .L           (LATENCY),
+      .LPM_ENTRIES (LPM_ENTRIES),
+      .RNG_ENTRIES (RNG_ENTRIES),
+      .COUNTERS    (COUNTERS),
+      .METERS      (METERS),
+      .RSS_CONTEXTS(CONTEXTS)
   ) u_dut (
       .clk            (clk),
       .rst            (rst),
@@ -1006,10 +1029,14 @@ module tb_update;
   function automatic bit action_bad(action_t action, int stage);
     int jump_stage = int'(action[`DFC_ACT_JUMP_STAGE+:2]);
     int bank = int'(action[`DFC_ACT_CNT+12+:2]);
+    int index = int'(action[`DFC_ACT_CNT+:12]);
+    int meter = int'(action[`DFC_ACT_MTR+:`DFC_ACT_MTR_W]);
     int queue = int'(action[`DFC_ACT_QUEUE+:`DFC_ACT_QUEUE_W]);
     if (action[`DFC_ACT_JUMP_V] && ((jump_stage <= stage) || (jump_stage >= NUM_STAGES))) return 1;
     if ((DIRECTION == 0) && action[`DFC_ACT_CNT_V] && (bank != stage)) return 1;
-    if ((action[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) && (queue >= 64)) return 1;
+    if (action[`DFC_ACT_CNT_V] && (index >= COUNTERS)) return 1;
+    if (action[`DFC_ACT_MTR_V] && (meter >= METERS)) return 1;
+    if ((action[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) && (queue >= CONTEXTS)) return 1;
     return 0;
   endfunction
 
@@ -1075,13 +1102,19 @@ module tb_update;
         if (t >= 12) return 1;
         if (int'(b0[87:80]) > lpm_field_width(t)) return 1;
         if ((cls == 0) || (cls >= (1 << lpm_class_width(t)))) return 1;
+        if (int'(b0[76:72]) >= LPM_ENTRIES) return 1;
       end
-      `DFC_OP_LPM_DELETE: if (int'(b0[67:64]) >= 12) return 1;
+      `DFC_OP_LPM_DELETE: begin
+        if (int'(b0[67:64]) >= 12) return 1;
+        if (int'(b0[76:72]) >= LPM_ENTRIES) return 1;
+      end
       `DFC_OP_RNG_WRITE: begin
         int cls = int'(b0[87:80]);
         if (b0[111:96] > b0[127:112]) return 1;
         if ((cls == 0) || (cls >= 32)) return 1;
+        if (int'(b0[75:72]) >= RNG_ENTRIES) return 1;
       end
+      `DFC_OP_RNG_DELETE: if (int'(b0[75:72]) >= RNG_ENTRIES) return 1;
       `DFC_OP_WC_BURST: begin
         int n = int'(b0[86:80]);
         if (int'(b0[68:64]) >= SEGMENTS) return 1;
@@ -1096,13 +1129,20 @@ module tb_update;
         if ((int'(b0[68:64]) >= SEGMENTS) || (int'(b0[76:72]) >= SEGMENTS)) return 1;
       end
       `DFC_OP_EX_INSERT: return action_bad(beats[1][223:128], stage);
+      `DFC_OP_CNT_READ: if (int'(b0[83:72]) >= COUNTERS) return 1;
       `DFC_OP_MTR_CONFIG: begin
-        if (b0[79:74] != 0) return 1;
+        if (int'(b0[79:64]) >= METERS) return 1;
         if (b0[82] && ((beats[1][95:64] == 0) || (beats[1][127:96] == 0))) return 1;
       end
-      `DFC_OP_MTR_READ: if (b0[79:74] != 0) return 1;
-      `DFC_OP_RSS_KEY: if (b0[79:76] != 0) return 1;
-      `DFC_OP_RSS_TABLE: if (b0[75:72] != 0) return 1;
+      `DFC_OP_MTR_READ: if (int'(b0[79:64]) >= METERS) return 1;
+      `DFC_OP_RSS_KEY: begin
+        if (b0[79:76] != 0) return 1;
+        if (int'(b0[69:64]) >= CONTEXTS) return 1;
+      end
+      `DFC_OP_RSS_TABLE: begin
+        if (b0[75:72] != 0) return 1;
+        if (int'(b0[69:64]) >= CONTEXTS) return 1;
+      end
       default: return 0;
     endcase
     return 0;
@@ -1701,7 +1741,10 @@ module tb_update;
     a[`DFC_ACT_JUMP_STAGE+:2] =
         2'($urandom_range(NUM_STAGES - 1, (stage + 1 < NUM_STAGES) ? stage + 1 : 0));
     a[`DFC_ACT_CNT+12+:2] = 2'(stage);
-    if (a[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) a[`DFC_ACT_QUEUE+6+:6] = 6'd0;
+    a[`DFC_ACT_CNT+:12] = 12'(int'(a[`DFC_ACT_CNT+:12]) % COUNTERS);
+    a[`DFC_ACT_MTR+:`DFC_ACT_MTR_W] = 10'(int'(a[`DFC_ACT_MTR+:`DFC_ACT_MTR_W]) % METERS);
+    if (a[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS)
+      a[`DFC_ACT_QUEUE+:12] = 12'(int'(a[`DFC_ACT_QUEUE+:12]) % CONTEXTS);
     return a;
   endfunction
 
@@ -2610,6 +2653,115 @@ module tb_update;
     compare_tables("counter and RSS ops behind a commit");
   endtask
 
+  // Expect BAD_ARG exactly when an index is at or above its table size
+  task automatic expect_limit(beat_t beats[$], int index, int size, string what);
+    logic [7:0] status;
+    send(beats, status);
+    checks++;
+    if ((index >= size) != (status == `DFC_ST_BAD_ARG))
+      fail($sformatf("%s %0d of %0d: reference gives status %0d", what, index, size, status));
+  endtask
+
+  // The last entry, the first past the end and one at random, where the field holds them
+  function automatic void limit_indices(int size, int field_w, ref int indices[$]);
+    int top = (1 << field_w) - 1;
+    indices = {0, size - 1};
+    if (size <= top) indices.push_back(size);
+    indices.push_back($urandom_range(top));
+  endfunction
+
+  task automatic test_sizes();
+    beat_t beats[$];
+    int indices[$];
+    action_t action;
+    $display("[%0d] test: arguments at the table sizes (LPM %0d, range %0d, counters %0d, meters %0d, RSS %0d)",
+             cycle, LPM_ENTRIES, RNG_ENTRIES, COUNTERS, METERS, CONTEXTS);
+
+    // Prefix and range entries
+    limit_indices(LPM_ENTRIES, 5, indices);
+    foreach (indices[i]) begin
+      cmd_lpm_write(beats, 6, indices[i], 24, 5, 128'h0a00_0000);
+      expect_limit(beats, indices[i], LPM_ENTRIES, "LPM write entry");
+      cmd_lpm_delete(beats, 7, indices[i]);
+      expect_limit(beats, indices[i], LPM_ENTRIES, "LPM delete entry");
+    end
+    limit_indices(RNG_ENTRIES, 4, indices);
+    foreach (indices[i]) begin
+      cmd_rng_write(beats, 1, indices[i], 3, 10, 20);
+      expect_limit(beats, indices[i], RNG_ENTRIES, "range write entry");
+      cmd_rng_delete(beats, 0, indices[i]);
+      expect_limit(beats, indices[i], RNG_ENTRIES, "range delete entry");
+    end
+
+    // Counter, meter and RSS commands
+    limit_indices(COUNTERS, 12, indices);
+    foreach (indices[i]) begin
+      cmd_cnt_read(beats, $urandom_range(3), indices[i], $urandom_range(1));
+      expect_limit(beats, indices[i], COUNTERS, "counter read index");
+    end
+    limit_indices(METERS, 16, indices);
+    foreach (indices[i]) begin
+      cmd_mtr_config(beats, 0, 1, 0, 1, random_rates());
+      beats[0][`DFC_CMD_MTR_METER+:16] = 16'(indices[i]);
+      expect_limit(beats, indices[i], METERS, "meter configuration index");
+      cmd_mtr_read(beats, 0, $urandom_range(1));
+      beats[0][`DFC_CMD_MTR_METER+:16] = 16'(indices[i]);
+      expect_limit(beats, indices[i], METERS, "meter read index");
+    end
+    limit_indices(CONTEXTS, 6, indices);
+    foreach (indices[i]) begin
+      cmd_rss_key(beats, indices[i], 8'h07, random_key());
+      expect_limit(beats, indices[i], CONTEXTS, "RSS key context");
+      cmd_rss_table(beats, indices[i], 16 * $urandom_range(7), random_queues());
+      expect_limit(beats, indices[i], CONTEXTS, "RSS table context");
+    end
+
+    // Action fields in a default, an exact entry and a burst rule
+    limit_indices(COUNTERS, 12, indices);
+    foreach (indices[i]) begin
+      action = '0;
+      action[`DFC_ACT_CNT_V] = 1'b1;
+      action[`DFC_ACT_CNT+:12] = 12'(indices[i]);
+      cmd_default(beats, 0, 1, action);
+      expect_limit(beats, indices[i], COUNTERS, "default counter index");
+      action[`DFC_ACT_CNT_V] = 1'b0;
+      cmd_default(beats, 0, 1, action);
+      expect_status(beats, `DFC_ST_OK, "default with its counter index not valid");
+    end
+    limit_indices(METERS, `DFC_ACT_MTR_W, indices);
+    foreach (indices[i]) begin
+      action = random_action(0);
+      action[`DFC_ACT_MTR_V] = 1'b1;
+      action[`DFC_ACT_MTR+:`DFC_ACT_MTR_W] = 10'(indices[i]);
+      cmd_exact(beats, `DFC_OP_EX_INSERT, 0, random_key(), action);
+      expect_limit(beats, indices[i], METERS, "exact entry meter index");
+      action[`DFC_ACT_MTR_V] = 1'b0;
+      cmd_default(beats, 0, 2, action);
+      expect_status(beats, `DFC_ST_OK, "default with its meter index not valid");
+    end
+    limit_indices(CONTEXTS, `DFC_ACT_QUEUE_W, indices);
+    foreach (indices[i]) begin
+      cmd_burst(beats, 0, 0, 2 * i, 2);
+      beats[4][`DFC_ACT_FATE+:2] = `DFC_FATE_RSS;
+      beats[4][`DFC_ACT_QUEUE+:`DFC_ACT_QUEUE_W] = 12'(indices[i]);
+      expect_limit(beats, indices[i], CONTEXTS, "burst rule RSS context");
+      action = '0;
+      action[`DFC_ACT_FATE+:2] = `DFC_FATE_QUEUE;
+      action[`DFC_ACT_QUEUE+:`DFC_ACT_QUEUE_W] = 12'(indices[i]);
+      cmd_default(beats, 0, 3, action);
+      expect_status(beats, `DFC_ST_OK, "default queue above the RSS contexts");
+    end
+
+    // Segments follow the rule count
+    limit_indices(SEGMENTS, 5, indices);
+    foreach (indices[i]) begin
+      cmd_segswap(beats, 0, indices[i], 0);
+      expect_limit(beats, indices[i], SEGMENTS, "swap position");
+    end
+    drain();
+    compare_tables("arguments at the table sizes");
+  endtask
+
   task automatic test_random(int commands);
     beat_t beats[$];
     logic [7:0] status;
@@ -2628,11 +2780,11 @@ module tb_update;
         2: cmd_default(beats, stage, $urandom_range(15), random_action(stage));
         3: begin
           int t = $urandom_range(11);
-          cmd_lpm_write(beats, t, $urandom_range(3), $urandom_range(lpm_field_width(t)),
+          cmd_lpm_write(beats, t, $urandom_range(RANDOM_LPM_ENTRY), $urandom_range(lpm_field_width(t)),
                         $urandom_range((1 << lpm_class_width(t)) - 1, 1), {
                         $urandom(), $urandom(), $urandom(), $urandom()});
         end
-        4: cmd_lpm_delete(beats, $urandom_range(11), $urandom_range(3));
+        4: cmd_lpm_delete(beats, $urandom_range(11), $urandom_range(RANDOM_LPM_ENTRY));
         5:
         cmd_rng_write(beats, $urandom_range(1), $urandom_range(3), $urandom_range(31, 1),
                       $urandom_range(100), $urandom_range(200, 100));
@@ -2838,6 +2990,13 @@ module tb_update;
     gap_percent   = 10;
     stall_percent = 20;
 
+`ifdef TB_REDUCED
+    test_opcodes();
+    test_sizes();
+    compare_events("table sizes");
+    apply_reset(2);
+    test_random(400);
+`else
     test_opcodes();
     test_backpressure();
     test_beats();
@@ -2861,6 +3020,9 @@ module tb_update;
     apply_reset(2);
     test_small_behind_bursts();
     test_unused_state();
+    apply_reset(2);
+    test_sizes();
+`endif
 
     $display("[%0d] %0d checks, %0d completions, %0d update ops, %0d view copies, %0d errors",
              cycle, checks, completions, bus_ops, view_copies, errors);
