@@ -2,7 +2,20 @@
 
 `include "dfc_defs.vh"
 
-module dfc_top (
+module dfc_top #(
+    parameter RX_WC_RULES   = 1024,
+    parameter TX_WC_RULES   = 512,
+    parameter RX_EX_BUCKETS = 1024,
+    parameter TX_EX_BUCKETS = 512,
+    // Smaller values than the defaults serve reduced layout runs only
+    parameter GROUPS        = `DFC_GROUPS,
+    parameter WC_ROWS       = `DFC_WC_ROWS,
+    parameter LPM_ENTRIES   = `DFC_LPM_ENTRIES,
+    parameter RNG_ENTRIES   = `DFC_RNG_ENTRIES,
+    parameter COUNTERS      = 4096,
+    parameter METERS        = 1024,
+    parameter RSS_CONTEXTS  = 64
+) (
     input wire clk,
     input wire por,
     input wire rx_rst,
@@ -86,10 +99,17 @@ module dfc_top (
 
   // Receive instance
   dfc_core #(
-      .DIRECTION (0),
-      .NUM_STAGES(4),
-      .WC_RULES  (1024),
-      .EX_BUCKETS(1024)
+      .DIRECTION   (0),
+      .NUM_STAGES  (4),
+      .WC_RULES    (RX_WC_RULES),
+      .EX_BUCKETS  (RX_EX_BUCKETS),
+      .WC_ROWS     (WC_ROWS),
+      .GROUPS      (GROUPS),
+      .LPM_ENTRIES (LPM_ENTRIES),
+      .RNG_ENTRIES (RNG_ENTRIES),
+      .COUNTERS    (COUNTERS),
+      .METERS      (METERS),
+      .RSS_CONTEXTS(RSS_CONTEXTS)
   ) u_rx_core (
       .clk(clk),
       .rst(rx_rst),
@@ -136,10 +156,17 @@ module dfc_top (
 
   // Transmit instance
   dfc_core #(
-      .DIRECTION (1),
-      .NUM_STAGES(1),
-      .WC_RULES  (512),
-      .EX_BUCKETS(512)
+      .DIRECTION   (1),
+      .NUM_STAGES  (1),
+      .WC_RULES    (TX_WC_RULES),
+      .EX_BUCKETS  (TX_EX_BUCKETS),
+      .WC_ROWS     (WC_ROWS),
+      .GROUPS      (GROUPS),
+      .LPM_ENTRIES (LPM_ENTRIES),
+      .RNG_ENTRIES (RNG_ENTRIES),
+      .COUNTERS    (COUNTERS),
+      .METERS      (METERS),
+      .RSS_CONTEXTS(RSS_CONTEXTS)
   ) u_tx_core (
       .clk(clk),
       .rst(tx_rst),

@@ -3,13 +3,18 @@
 `include "dfc_defs.vh"
 
 module dfc_core #(
-    parameter DIRECTION  = 0,
-    parameter NUM_STAGES = 4,
-    parameter WC_RULES   = 1024,
-    parameter EX_BUCKETS = 1024,
+    parameter DIRECTION    = 0,
+    parameter NUM_STAGES   = 4,
+    parameter WC_RULES     = 1024,
+    parameter EX_BUCKETS   = 1024,
     // Smaller values than the defaults serve reduced layout runs only
-    parameter WC_ROWS    = `DFC_WC_ROWS,
-    parameter GROUPS     = `DFC_GROUPS
+    parameter WC_ROWS      = `DFC_WC_ROWS,
+    parameter GROUPS       = `DFC_GROUPS,
+    parameter LPM_ENTRIES  = `DFC_LPM_ENTRIES,
+    parameter RNG_ENTRIES  = `DFC_RNG_ENTRIES,
+    parameter COUNTERS     = 4096,
+    parameter METERS       = 1024,
+    parameter RSS_CONTEXTS = 64
 ) (
     input  wire                      clk,
     input  wire                      rst,
@@ -309,7 +314,10 @@ module dfc_core #(
   );
 
   // Class codes
-  dfc_compress u_compress (
+  dfc_compress #(
+      .LPM_ENTRIES(LPM_ENTRIES),
+      .RNG_ENTRIES(RNG_ENTRIES)
+  ) u_compress (
       .clk            (clk),
       .rst            (rst),
       .in_valid       (parse_valid),
@@ -461,7 +469,9 @@ module dfc_core #(
   );
 
   // RSS hash and indirection
-  dfc_rss u_rss (
+  dfc_rss #(
+      .RSS_CONTEXTS(RSS_CONTEXTS)
+  ) u_rss (
       .clk          (clk),
       .rst          (rst),
       .in_valid     (chain_valid[NUM_STAGES]),
@@ -489,6 +499,8 @@ module dfc_core #(
   // Counters and meters
   dfc_cntmtr #(
       .DIRECTION(DIRECTION),
+      .COUNTERS (COUNTERS),
+      .METERS   (METERS),
       .L        (L)
   ) u_cntmtr (
       .clk           (clk),
@@ -540,11 +552,16 @@ module dfc_core #(
 
   // Command decoder and update engine
   dfc_update #(
-      .DIRECTION (DIRECTION),
-      .NUM_STAGES(NUM_STAGES),
-      .WC_RULES  (WC_RULES),
-      .EX_BUCKETS(EX_BUCKETS),
-      .L         (L)
+      .DIRECTION   (DIRECTION),
+      .NUM_STAGES  (NUM_STAGES),
+      .WC_RULES    (WC_RULES),
+      .EX_BUCKETS  (EX_BUCKETS),
+      .L           (L),
+      .LPM_ENTRIES (LPM_ENTRIES),
+      .RNG_ENTRIES (RNG_ENTRIES),
+      .COUNTERS    (COUNTERS),
+      .METERS      (METERS),
+      .RSS_CONTEXTS(RSS_CONTEXTS)
   ) u_update (
       .clk            (clk),
       .rst            (rst),
