@@ -29,6 +29,40 @@ Stash entries per stage     16        16
 L (cycles)                  64        34
 ==========================  ========  =========
 
+These sizes are the defaults of the parameters of ``dfc_top``, which pass
+through ``dfc_core`` to the units. You can build the block with smaller
+tables, for example to lay out a container at reduced size.
+
+=================  =======  =========================================================
+Parameter          Default  Meaning
+=================  =======  =========================================================
+``RX_WC_RULES``    1024     wildcard rules per receive stage, a multiple of 64 and
+                            at least 64
+``TX_WC_RULES``    512      wildcard rules of the transmit stage, a multiple of 64
+                            and at least 64
+``RX_EX_BUCKETS``  1024     buckets per exact table in the receive instance, a power
+                            of two and at least 256
+``TX_EX_BUCKETS``  512      buckets per exact table in the transmit instance, a power
+                            of two and at least 256
+``GROUPS``         16       group profiles per stage, a power of two and at least 2
+``WC_ROWS``        16       rows of each stride tile of a wildcard segment
+``LPM_ENTRIES``    32       entries of each of the 12 prefix tables, a multiple of 4
+                            and at least 4
+``RNG_ENTRIES``    16       entries of each of the 2 range tables, a power of two and
+                            at least 2
+``COUNTERS``       4096     counter pairs per bank (4 banks), a power of two
+``METERS``         1024     meters per instance, a power of two
+``RSS_CONTEXTS``   64       RSS contexts per instance, a power of two and at least 2
+=================  =======  =========================================================
+
+No parameter may exceed its default, because the command and action fields
+are sized for the defaults. A command argument or action field that names an
+entry at or above its table's size is BAD_ARG, as the argument checks under
+`Commands`_ give for the defaults. Below the defaults, ``GROUPS`` and
+``WC_ROWS`` serve layout runs only. A group at or above ``GROUPS`` takes the
+profile of its number modulo ``GROUPS``, and below 16 rows nibble values
+share a row, so lookups no longer follow the rules.
+
 Ports
 -----
 
@@ -329,8 +363,11 @@ every per-stage command.
 
 An action in a command is BAD_ARG when its jump names a stage at or below the
 command's stage or at or above the stage count, when its fate is RSS and its
-context is 64 or more (queue bits 11:6 set), or, in the receive instance only,
-when its counter bank differs from the command's stage.
+queue is ``RSS_CONTEXTS`` or more (64 by default, so queue bits 11:6 set),
+when its counter is valid and its index (bits 66:55) is ``COUNTERS`` or more,
+when its meter is valid and its index is ``METERS`` or more, or, in the
+receive instance only, when its counter bank differs from the command's stage.
+The counter and meter limits are reached only below the default sizes.
 
 =======  ===========  =====  ==========================================================
 Opcode   Name         Beats  Arguments (beat 0 unless said)
@@ -376,14 +413,16 @@ DEFAULT
   Writes the shadow copy of the group's default action.
 
 LPM_WRITE, LPM_DELETE
-  BAD_ARG if the table is 12 or more, the prefix length exceeds the table's
-  field width, or the class is 0 or does not fit the table's class width.
+  BAD_ARG if the table is 12 or more, the entry is ``LPM_ENTRIES`` or more,
+  the prefix length exceeds the table's field width, or the class is 0 or does
+  not fit the table's class width.
   LPM_WRITE gives VISIBLE if the entry is visible in either epoch, and makes it
   visible in the shadow epoch. LPM_DELETE gives MISSING if the entry is not
   visible in the shadow epoch, and makes it invisible there.
 
 RNG_WRITE, RNG_DELETE
-  BAD_ARG if low > high, or the class is 0 or 32 or more. Visibility as for
+  BAD_ARG if the entry is ``RNG_ENTRIES`` or more, and for RNG_WRITE if
+  low > high, or the class is 0 or 32 or more. Visibility as for
   the LPM commands.
 
 WC_BURST
@@ -437,18 +476,19 @@ COMMIT
 
 CNT_READ
   Returns the packet count in data [127:64] and the byte count in data
-  [191:128] of one counter, and clears it when ``clear`` is set.
+  [191:128] of one counter, and clears it when ``clear`` is set. BAD_ARG if
+  the index is ``COUNTERS`` or more.
 
 MTR_CONFIG
   Sets a meter's rates in bytes per nanosecond as unsigned fixed point with 24
   fraction bits, and its burst sizes in bytes. Both buckets start full, and the
   meter takes the time given in `Counters and meters`_. With ``enable`` 0 the
   meter is unconfigured and gives color none. BAD_ARG if the meter index is
-  1,024 or more (any of bits 79:74 set), or if a burst size is 0 while
-  enabled.
+  ``METERS`` or more (1,024, so any of bits 79:74 set), or if a burst size is
+  0 while enabled.
 
 MTR_READ
-  Returns one meter. BAD_ARG if the meter index is 1,024 or more, as for
+  Returns one meter. BAD_ARG if the meter index is ``METERS`` or more, as for
   MTR_CONFIG. With ``config`` 1 the completion holds the meter's
   configuration, and with ``config`` 0 its buckets and its time. Tokens are
   bytes with 24 fraction bits. A meter that is not enabled, including one
@@ -474,8 +514,8 @@ RSS_KEY, RSS_TABLE
   Set a context's Toeplitz key, hash type (bit 0 IPv4 addresses, bit 1 IPv6
   addresses, bit 2 L4 ports, bit 3 inner headers) and indirection entries. RSS
   state is not shadowed and is used from the update slot that writes it.
-  BAD_ARG if hash type bits 7:4 are set, or the first entry is not a multiple
-  of 16.
+  BAD_ARG if the context is ``RSS_CONTEXTS`` or more, hash type bits 7:4 are
+  set, or the first entry is not a multiple of 16.
 
 A header whose merged fate is RSS is hashed with the context named by queue
 bits 5:0. The tuple is taken from the inner headers when type bit 3 is set and
