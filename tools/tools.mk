@@ -20,12 +20,34 @@ export SIM_RUN SIM_PART SIM_DEFINE SIM_REFUSED SIM_CXX
 ELAB_FLAGS = --rules chip --no-latches \
 	$(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
 
-# Read the whole design and refuse latches, loops and bad drivers
+# Read the whole design, then each container level of the layout at the
+# reduced sizes of its row, and refuse latches, loops, bad drivers and any
+# warning. Each read keeps its log in $(BUILD)/elab.
+ELAB_LEVELS = pnr/levels.txt
+ELAB_DIR = $(BUILD)/elab
+
 elab:
-	@echo "elab: reading $(TOP) from $(TOP_F)"
 	@test -f $(TOP_F) || { echo "elab: $(TOP_F) is missing, nothing to read"; exit 1; }
-	$(SYNTH) lint --top $(TOP) $(ELAB_FLAGS) -f $(TOP_F)
-	@echo "elab: $(TOP) passed"
+	@test -f $(ELAB_LEVELS) || { echo "elab: $(ELAB_LEVELS) is missing"; exit 1; }
+	@mkdir -p $(ELAB_DIR)
+	@{ echo "$(TOP) $(TOP)"; \
+	  awk '!/^#/ && $$3 == "reduced" { line = $$2 ":" $$1 " " $$2; \
+	    for (i = 5; i <= NF; i++) line = line " -G " $$i; print line }' $(ELAB_LEVELS); } | \
+	{ reads=0; failed=0; \
+	  while read name top parameters; do \
+	    reads=$$((reads + 1)); log=$(ELAB_DIR)/$$(echo $$name | tr : .).log; \
+	    echo "elab: reading $$top $$parameters from $(TOP_F)" > $$log; \
+	    if $(SYNTH) lint --top $$top $(ELAB_FLAGS) $$parameters -f $(TOP_F) >> $$log 2>&1 && \
+	      ! grep -q '^\(Warning\|Error\)' $$log; then \
+	      echo "elab: $$name ok"; \
+	    else \
+	      echo "elab: $$name FAILED"; failed=$$((failed + 1)); \
+	      grep '^\(Warning\|Error\)' $$log | head -20 | sed 's/^/    /'; \
+	    fi; \
+	  done; \
+	  echo "elab: $$reads reads, $$failed failed"; \
+	  if [ $$reads -lt 2 ]; then echo "elab: no reduced level in $(ELAB_LEVELS)"; exit 1; fi; \
+	  [ $$failed -eq 0 ]; }
 
 # Print the tool versions
 tool-versions:
