@@ -359,6 +359,39 @@ buckets the color names (both for green, peak for yellow). A bucket with less
 than the charge is emptied, and a refund is capped at the burst size. It
 gives no color.
 
+The meter pipeline of ``dfc_meter`` reads the configuration and state RAMs in
+cycle 0, steps the meter's time in cycle 2, multiplies the refills in cycles
+2 to 4, steps both token buckets in cycle 6 and writes the state RAM in cycle
+7, where the color leaves the unit. Every cycle can carry an operation on any
+meter, also the same meter in back-to-back cycles. An operation takes the
+time and tokens that the newest operation on its meter left, from the RAM or
+from a later stage. The operation right ahead on the same meter is still in
+its own step, so the time and the tokens each close a loop of one cycle.
+
+The time step subtracts a cycle ahead. In cycle 1 each 16-bit piece of the
+difference between the timestamp and a meter time is taken with and without a
+borrow in, and the pieces are joined by their borrows. This is done for the
+time from the RAM or a later stage, and for both times that the operation
+right ahead can leave: the time that it found and its own timestamp. Cycle 2
+then picks one of the three differences by that operation's choice, so its
+loop holds a select and the skew compare but no subtraction. The products of
+the refill multipliers are registered at the end of cycle 2, the column sums
+at the end of cycle 3 and the saturated refill at the end of cycle 4.
+
+A bucket keeps 24 fraction bits below the whole bytes, and the burst size and
+the charge are whole bytes. The token step therefore splits the bucket at the
+binary point. The compares with the cap and the charge, and the new whole
+bytes, are 35-bit adds of the tokens' whole bytes, with the carry out of the
+fraction as their carry in. The fraction and its carry are ready at the start
+of cycle 6: for tokens from the RAM or a later stage they are added in cycle
+5, and for tokens that the operation right ahead leaves they are added in that
+operation's own token step, from its fraction and the next refill. That
+operation leaves either this fraction or zero, and zero adds only the refill
+with no carry. The loop of the token step thus holds one 35-bit add, the
+color choice and the token select. A bucket has enough tokens exactly when
+both the refilled tokens and its burst size cover the charge, so that test
+does not wait for the cap compare.
+
 The held register cannot be needed twice, because a port carries one frame at
 a time. Let the held header of port *p* be accepted in cycle *t* and its frame
 end in cycle *T*. No frame of port *p* starts before *T* + 1, so its queue is

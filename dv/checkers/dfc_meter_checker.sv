@@ -24,6 +24,8 @@ module dfc_meter_checker #(
     input logic [$clog2(METERS)-1:0] time_meter,
     input logic [   `DFC_TIME_W-1:0] time_old,
     input logic [   `DFC_TIME_W-1:0] time_new,
+    input logic [   `DFC_TIME_W-1:0] time_stamp,
+    input logic [     `DFC_TIME_W:0] time_since,
     input logic                      token_active,
     input logic                      token_charge,
     input logic                      token_read,
@@ -145,6 +147,18 @@ module dfc_meter_checker #(
            last_model[time_meter]);
   end
 
+  // The time difference is joined from pieces that were partly taken a
+  // cycle ahead
+  time_since_exact :
+  assert property ((time_charge || time_read) |->
+      time_since == {1'b0, time_stamp} - {1'b0, time_old})
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: meter %0d steps from time %0d to %0d with difference %0h", time_meter, time_old,
+           time_stamp, time_since);
+  end
+
   tokens_forwarded :
   assert property ((token_charge || token_read) && tokens_known[token_meter] |->
       tc_old == tc_model[token_meter] && tp_old == tp_model[token_meter])
@@ -188,6 +202,8 @@ bind dfc_meter dfc_meter_checker #(
     .time_meter  (meter_reg[TIME_STAGE]),
     .time_old    (last_old_2),
     .time_new    (keep_last_2 ? last_old_2 : ts_reg[TIME_STAGE]),
+    .time_stamp  (ts_reg[TIME_STAGE]),
+    .time_since  (since_last_2),
     .token_active(active[TOKEN_STAGE]),
     .token_charge(active[TOKEN_STAGE] && !init_reg[TOKEN_STAGE]),
     .token_read  (read_reg[TOKEN_STAGE]),

@@ -1,4 +1,4 @@
-# Meter forwarding proof for charges and reads against a sequential model, bounded, with two meters and free refill and bucket arithmetic
+# Meter forwarding proof for charges and reads against a sequential model, with the time step against one on whole words, bounded, with two meters and free refill and bucket arithmetic
 
 [options]
 mode bmc

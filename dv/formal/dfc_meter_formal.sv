@@ -36,6 +36,9 @@ module dfc_meter_formal #(
   localparam int TIME_STAGE = 2;
   localparam int TOKEN_STAGE = 6;
   localparam int GROUP_DEPTH = `DFC_RST_GROUP_DEPTH;
+  localparam int ELAPSED_W = `DFC_MTR_ELAPSED_W;
+  localparam int SKEW_NS = `DFC_MTR_SKEW_NS;
+  localparam logic [TIME_W:0] SKEW_FLOOR = {(TIME_W + 1) {1'b1}} - (SKEW_NS - 1);
 
   logic [               1:0] out_color;
   logic                      out_drop;
@@ -68,6 +71,9 @@ module dfc_meter_formal #(
   logic [         TOK_W-1:0] tp_old;
   logic [$clog2(METERS)-1:0] token_meter;
   logic [        TIME_W-1:0] read_time_reg        [TIME_STAGE+1:TOKEN_STAGE];
+  logic [          TIME_W:0] since_whole;
+  logic                      keep_whole;
+  logic [     ELAPSED_W-1:0] elapsed_whole;
 
   dfc_meter #(
       .METERS(METERS)
@@ -157,6 +163,13 @@ module dfc_meter_formal #(
     end
   end
 
+  // Time step on whole words, as the pieces and their borrows must give it
+  assign since_whole = {1'b0, u_meter.ts_reg[TIME_STAGE]} - {1'b0, u_meter.last_old_2};
+  assign keep_whole = u_meter.fix_reg[TIME_STAGE] || u_meter.read_reg[TIME_STAGE] ||
+      ((since_whole >= SKEW_FLOOR) && !u_meter.init_reg[TIME_STAGE]);
+  assign elapsed_whole = since_whole[TIME_W] ? '0 :
+      (|since_whole[TIME_W-1:ELAPSED_W]) ? '1 : since_whole[ELAPSED_W-1:0];
+
   // Carry the time that a read found at the time step to its read port
   always @(posedge clk) begin
     read_time_reg[TIME_STAGE+1] <= u_meter.last_old_2;
@@ -181,6 +194,9 @@ module dfc_meter_formal #(
               ((read_tc == tc_model[token_meter]) && (read_tp == tp_model[token_meter])));
       mt_read_time : assert (!read_answer || (read_time == read_time_reg[TOKEN_STAGE]));
       mt_read_after_config : assert (!read_answer || !read_enable || tokens_known_reg[token_meter]);
+      mt_since : assert (u_meter.since_last_2 == since_whole);
+      mt_keep : assert (u_meter.keep_last_2 == keep_whole);
+      mt_elapsed : assert (u_meter.elapsed_2 == elapsed_whole);
     end
   end
 

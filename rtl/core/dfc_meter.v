@@ -62,6 +62,13 @@ module dfc_meter #(
   // Time differences of -SKEW_NS and above, in TIME_W + 1 bits
   localparam [TIME_W:0] SKEW_FLOOR = {(TIME_W + 1) {1'b1}} - (SKEW_NS - 1);
 
+  // Time differences are taken in pieces, each with and without a borrow
+  // in. SKEW_NS must stay below 2 ** PIECE_W, so that the skew window lies
+  // in the lowest piece.
+  localparam PIECE_W = 16;
+  localparam PIECES = TIME_W / PIECE_W;
+  localparam DIFF_W = PIECES * (PIECE_W + 1);
+
   // Configuration word
   localparam CFG_CIR = 0;
   localparam CFG_PIR = RATE_W;
@@ -141,11 +148,25 @@ module dfc_meter #(
 
   // Stage 2
   reg     [   TIME_W-1:0] base_last_2_reg;
-  wire    [     TIME_W:0] base_since_2;
   reg                     prev_time_match_2_reg;
+  reg                     prev_keep_2_reg;
+  wire    [   DIFF_W-1:0] kept_diff_1;
+  wire    [   DIFF_W-1:0] kept_less_1;
+  wire    [   DIFF_W-1:0] moved_diff_1;
+  wire    [   DIFF_W-1:0] moved_less_1;
+  wire    [   DIFF_W-1:0] base_diff_1;
+  wire    [   DIFF_W-1:0] base_less_1;
+  reg     [   DIFF_W-1:0] base_diff_2_reg;
+  reg     [   DIFF_W-1:0] base_less_2_reg;
+  reg     [   DIFF_W-1:0] kept_diff_2_reg;
+  reg     [   DIFF_W-1:0] kept_less_2_reg;
+  reg     [   DIFF_W-1:0] moved_diff_2_reg;
+  reg     [   DIFF_W-1:0] moved_less_2_reg;
+  wire    [   DIFF_W-1:0] since_diff_2;
+  wire    [   DIFF_W-1:0] since_less_2;
+  reg     [     PIECES:0] since_borrow_2;
   wire    [   TIME_W-1:0] last_old_2;
-  wire    [     TIME_W:0] loop_since_2;
-  wire    [     TIME_W:0] since_last_2;
+  reg     [     TIME_W:0] since_last_2;
   wire                    behind_2;
   wire                    keep_last_2;
   wire    [ELAPSED_W-1:0] elapsed_2;
@@ -160,6 +181,7 @@ module dfc_meter #(
   wire    [ REFILL_W-1:0] add_p_5;
   reg     [    TOK_W-1:0] base_tc_5;
   reg     [    TOK_W-1:0] base_tp_5;
+  reg                     token_same_reg         [    TOKEN_STAGE:LAST_STAGE];
   wire                    prev_token_match_5;
   reg     [    TOK_W-1:0] base_tc_6_reg;
   reg     [    TOK_W-1:0] base_tp_6_reg;
@@ -182,6 +204,7 @@ module dfc_meter #(
   reg                     drop_7_reg;
 
   integer                 k;
+  integer                 join_index;
 
   // Copy the port reset for the pipeline, and again for the meter flags
   dfc_reset_copy #(
@@ -352,39 +375,72 @@ module dfc_meter #(
     end
   end
 
+  // Subtract a cycle early, in pieces, the time from the RAM or a later
+  // update and both times that the meter update right ahead can leave: the
+  // time that it found and its own timestamp. The step picks by its choice.
+  genvar piece;
+  generate
+    for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_ahead_piece
+      assign kept_diff_1[piece*(PIECE_W+1)+:PIECE_W+1] =
+          {1'b0, ts_reg[TIME_STAGE-1][piece*PIECE_W+:PIECE_W]} -
+          {1'b0, last_old_2[piece*PIECE_W+:PIECE_W]};
+      assign kept_less_1[piece*(PIECE_W+1)+:PIECE_W+1] =
+          {1'b0, ts_reg[TIME_STAGE-1][piece*PIECE_W+:PIECE_W]} -
+          {1'b0, last_old_2[piece*PIECE_W+:PIECE_W]} - 1'b1;
+      assign moved_diff_1[piece*(PIECE_W+1)+:PIECE_W+1] =
+          {1'b0, ts_reg[TIME_STAGE-1][piece*PIECE_W+:PIECE_W]} -
+          {1'b0, ts_reg[TIME_STAGE][piece*PIECE_W+:PIECE_W]};
+      assign moved_less_1[piece*(PIECE_W+1)+:PIECE_W+1] =
+          {1'b0, ts_reg[TIME_STAGE-1][piece*PIECE_W+:PIECE_W]} -
+          {1'b0, ts_reg[TIME_STAGE][piece*PIECE_W+:PIECE_W]} - 1'b1;
+      assign base_diff_1[piece*(PIECE_W+1)+:PIECE_W+1] =
+          {1'b0, ts_reg[TIME_STAGE-1][piece*PIECE_W+:PIECE_W]} -
+          {1'b0, base_last_1[piece*PIECE_W+:PIECE_W]};
+      assign base_less_1[piece*(PIECE_W+1)+:PIECE_W+1] =
+          {1'b0, ts_reg[TIME_STAGE-1][piece*PIECE_W+:PIECE_W]} -
+          {1'b0, base_last_1[piece*PIECE_W+:PIECE_W]} - 1'b1;
+    end
+  endgenerate
+
   always @(posedge clk) begin
     base_last_2_reg       <= base_last_1;
     prev_time_match_2_reg <= prev_time_match_1;
+    prev_keep_2_reg       <= keep_last_2;
+    base_diff_2_reg       <= base_diff_1;
+    base_less_2_reg       <= base_less_1;
+    kept_diff_2_reg       <= kept_diff_1;
+    kept_less_2_reg       <= kept_less_1;
+    moved_diff_2_reg      <= moved_diff_1;
+    moved_less_2_reg      <= moved_less_1;
+  end
+
+  // Join the pieces by their borrows. Every piece is a short subtraction,
+  // and the borrows pass through one select per piece.
+  assign since_diff_2 = !prev_time_match_2_reg ? base_diff_2_reg :
+      prev_keep_2_reg ? kept_diff_2_reg : moved_diff_2_reg;
+  assign since_less_2 = !prev_time_match_2_reg ? base_less_2_reg :
+      prev_keep_2_reg ? kept_less_2_reg : moved_less_2_reg;
+
+  always @* begin
+    since_borrow_2[0] = 1'b0;
+    for (join_index = 0; join_index < PIECES; join_index = join_index + 1) begin
+      since_borrow_2[join_index+1] = since_borrow_2[join_index] ?
+          since_less_2[join_index*(PIECE_W+1)+PIECE_W] :
+          since_diff_2[join_index*(PIECE_W+1)+PIECE_W];
+      since_last_2[join_index*PIECE_W+:PIECE_W] = since_borrow_2[join_index] ?
+          since_less_2[join_index*(PIECE_W+1)+:PIECE_W] :
+          since_diff_2[join_index*(PIECE_W+1)+:PIECE_W];
+    end
+    since_last_2[TIME_W] = since_borrow_2[PIECES];
   end
 
   // Step the meter time. A timestamp behind by at most SKEW_NS keeps the
-  // meter's time, and so do a length fix and a read. The time of the meter
-  // update right ahead is selected after its own subtraction, because its
-  // select has a large fan-out.
+  // meter's time, and so do a length fix and a read.
   assign last_old_2 = prev_time_match_2_reg ? last_reg[TIME_STAGE+1] : base_last_2_reg;
-
-  dfc_prefix_add #(
-      .WIDTH(TIME_W + 1)
-  ) u_base_since (
-      .a       ({1'b0, ts_reg[TIME_STAGE]}),
-      .b       ({1'b1, ~base_last_2_reg}),
-      .carry_in(1'b1),
-      .sum     (base_since_2)
-  );
-
-  dfc_prefix_add #(
-      .WIDTH(TIME_W + 1)
-  ) u_loop_since (
-      .a       ({1'b0, ts_reg[TIME_STAGE]}),
-      .b       ({1'b1, ~last_reg[TIME_STAGE+1]}),
-      .carry_in(1'b1),
-      .sum     (loop_since_2)
-  );
-
-  assign since_last_2 = prev_time_match_2_reg ? loop_since_2 : base_since_2;
   assign behind_2 = since_last_2[TIME_W];
   assign keep_last_2 = fix_reg[TIME_STAGE] || read_reg[TIME_STAGE] ||
-      ((since_last_2 >= SKEW_FLOOR) && !init_reg[TIME_STAGE]);
+      ((&since_last_2[TIME_W:PIECE_W]) && (since_last_2[PIECE_W-1:0] >= SKEW_FLOOR[PIECE_W-1:0]) &&
+       !init_reg[TIME_STAGE]);
   assign elapsed_2 = behind_2 ? {ELAPSED_W{1'b0}} :
       (|since_last_2[TIME_W-1:ELAPSED_W]) ? {ELAPSED_W{1'b1}} : since_last_2[ELAPSED_W-1:0];
 
@@ -423,15 +479,22 @@ module dfc_meter #(
       {{(REFILL_W - LEN_W - FRAC_W) {1'b0}}, refund_p_reg[TOKEN_STAGE-1], {FRAC_W{1'b0}}} :
       refill_p_5;
 
+  // Compare the meters a stage early, so the token pick at stage 5 starts
+  // from registers
+  always @(posedge clk) begin
+    for (k = TOKEN_STAGE; k <= LAST_STAGE; k = k + 1) begin
+      token_same_reg[k] <= (meter_reg[k-1] == meter_reg[TOKEN_STAGE-2]);
+    end
+  end
+
   // Pick the newest tokens in flight
-  assign prev_token_match_5 = active[TOKEN_STAGE] &&
-      (meter_reg[TOKEN_STAGE] == meter_reg[TOKEN_STAGE-1]);
+  assign prev_token_match_5 = active[TOKEN_STAGE] && token_same_reg[TOKEN_STAGE];
 
   always @* begin
     base_tc_5 = tc_ram_reg[TOKEN_STAGE-1];
     base_tp_5 = tp_ram_reg[TOKEN_STAGE-1];
     for (k = LAST_STAGE; k > TOKEN_STAGE; k = k - 1) begin
-      if (active[k] && (meter_reg[k] == meter_reg[TOKEN_STAGE-1])) begin
+      if (active[k] && token_same_reg[k]) begin
         base_tc_5 = tc_reg[k];
         base_tp_5 = tp_reg[k];
       end
@@ -455,17 +518,18 @@ module dfc_meter #(
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_committed (
-      .clk        (clk),
-      .refill     (add_c_5),
-      .burst      (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
-      .len        (len_c_reg[TOKEN_STAGE-1]),
-      .use_loop   (prev_token_match_6_reg),
-      .tokens_loop(tc_loop_reg),
-      .tokens_base(base_tc_6_reg),
-      .filled     (tc_filled_6),
-      .charged    (tc_charged_6),
-      .enough     (tc_enough_6),
-      .full       (tc_full_6)
+      .clk          (clk),
+      .refill       (add_c_5),
+      .burst        (cfg_reg[TOKEN_STAGE-1][CFG_CBS+:BURST_W]),
+      .len          (len_c_reg[TOKEN_STAGE-1]),
+      .base_fraction(base_tc_5[FRAC_W-1:0]),
+      .use_loop     (prev_token_match_6_reg),
+      .tokens_loop  (tc_loop_reg),
+      .tokens_base  (base_tc_6_reg),
+      .filled       (tc_filled_6),
+      .charged      (tc_charged_6),
+      .enough       (tc_enough_6),
+      .full         (tc_full_6)
   );
 
   dfc_meter_bucket #(
@@ -474,17 +538,18 @@ module dfc_meter #(
       .FRAC_W  (FRAC_W),
       .REFILL_W(REFILL_W)
   ) u_peak (
-      .clk        (clk),
-      .refill     (add_p_5),
-      .burst      (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
-      .len        (len_p_reg[TOKEN_STAGE-1]),
-      .use_loop   (prev_token_match_6_reg),
-      .tokens_loop(tp_loop_reg),
-      .tokens_base(base_tp_6_reg),
-      .filled     (tp_filled_6),
-      .charged    (tp_charged_6),
-      .enough     (tp_enough_6),
-      .full       (tp_full_6)
+      .clk          (clk),
+      .refill       (add_p_5),
+      .burst        (cfg_reg[TOKEN_STAGE-1][CFG_PBS+:BURST_W]),
+      .len          (len_p_reg[TOKEN_STAGE-1]),
+      .base_fraction(base_tp_5[FRAC_W-1:0]),
+      .use_loop     (prev_token_match_6_reg),
+      .tokens_loop  (tp_loop_reg),
+      .tokens_base  (base_tp_6_reg),
+      .filled       (tp_filled_6),
+      .charged      (tp_charged_6),
+      .enough       (tp_enough_6),
+      .full         (tp_full_6)
   );
 
   // Choose the color and the new tokens

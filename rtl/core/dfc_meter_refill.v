@@ -25,8 +25,9 @@ module dfc_meter_refill #(
   localparam PART_W = 2 * SLICE_W;
   localparam PARTS = RATE_SLICES * ELAPSED_SLICES;
 
-  reg     [    PARTS*PART_W-1:0] part_reg;
+  reg     [    PARTS*PART_W-1:0] part;
   reg     [COLUMNS*COLUMN_W-1:0] column;
+  reg     [COLUMNS*COLUMN_W-1:0] column_reg;
   reg     [       PRODUCT_W-1:0] digits;
   reg     [  PRODUCT_W-1:DONE_W] carries;
   wire    [    LIMIT_W-DONE_W:0] middle;
@@ -36,29 +37,25 @@ module dfc_meter_refill #(
   integer                        j;
   integer                        k;
 
-  // Multiply byte by byte and register the products alone. Every factor bit
-  // drives a row of the multipliers, so this cycle is kept free of adds.
-  always @(posedge clk) begin
-    for (i = 0; i < RATE_SLICES; i = i + 1) begin
-      for (j = 0; j < ELAPSED_SLICES; j = j + 1) begin
-        part_reg[(i*ELAPSED_SLICES+j)*PART_W+:PART_W] <=
-            rate[i*SLICE_W+:SLICE_W] * elapsed[j*SLICE_W+:SLICE_W];
-      end
-    end
-  end
-
-  // Add up each byte column
+  // Multiply byte by byte, add up each byte column and register the sums,
+  // so that the carries across the columns have a cycle of their own
   always @* begin
     column = {(COLUMNS * COLUMN_W) {1'b0}};
     for (i = 0; i < RATE_SLICES; i = i + 1) begin
       for (j = 0; j < ELAPSED_SLICES; j = j + 1) begin
+        part[(i*ELAPSED_SLICES+j)*PART_W+:PART_W] =
+            rate[i*SLICE_W+:SLICE_W] * elapsed[j*SLICE_W+:SLICE_W];
         column[(i+j)*COLUMN_W+:COLUMN_W] = column[(i+j)*COLUMN_W+:COLUMN_W] +
-            {{(COLUMN_W - SLICE_W) {1'b0}}, part_reg[(i*ELAPSED_SLICES+j)*PART_W+:SLICE_W]};
+            {{(COLUMN_W - SLICE_W) {1'b0}}, part[(i*ELAPSED_SLICES+j)*PART_W+:SLICE_W]};
         column[(i+j+1)*COLUMN_W+:COLUMN_W] = column[(i+j+1)*COLUMN_W+:COLUMN_W] +
             {{(COLUMN_W - SLICE_W) {1'b0}},
-             part_reg[(i*ELAPSED_SLICES+j)*PART_W+SLICE_W+:SLICE_W]};
+             part[(i*ELAPSED_SLICES+j)*PART_W+SLICE_W+:SLICE_W]};
       end
     end
+  end
+
+  always @(posedge clk) begin
+    column_reg <= column;
   end
 
   // Lay the column sums out as two words. The first and last columns hold one
@@ -67,9 +64,9 @@ module dfc_meter_refill #(
     digits  = {PRODUCT_W{1'b0}};
     carries = {(PRODUCT_W - DONE_W) {1'b0}};
     for (k = 0; k < COLUMNS; k = k + 1) begin
-      digits[k*SLICE_W+:SLICE_W] = column[k*COLUMN_W+:SLICE_W];
+      digits[k*SLICE_W+:SLICE_W] = column_reg[k*COLUMN_W+:SLICE_W];
       if ((k > 0) && (k < COLUMNS - 1)) begin
-        carries[(k+1)*SLICE_W+:COLUMN_W-SLICE_W] = column[k*COLUMN_W+SLICE_W+:COLUMN_W-SLICE_W];
+        carries[(k+1)*SLICE_W+:COLUMN_W-SLICE_W] = column_reg[k*COLUMN_W+SLICE_W+:COLUMN_W-SLICE_W];
       end
     end
   end
