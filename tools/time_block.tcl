@@ -34,6 +34,5 @@ report_checks -to [all_outputs] -group_path_count 10000000 -slack_max $near -for
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt
-report_power > $out_dir/power.rpt
 report_worst_slack -max
 puts "time_block: reports in $out_dir"

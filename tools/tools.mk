@@ -74,18 +74,22 @@ pnr:
 #
 # Every block of syn/blocks.txt is synthesized once with its child blocks as
 # black boxes, then the netlists are stitched, timed, buffered and timed for
-# hold level by level. Steps run side by side while their memory fits in
-# SYNTH_MEM_LIMIT (GB), which is what one step may use on a 24 GB machine.
+# hold level by level.
 SYNTH_BLOCK_DIR ?= $(BUILD)/synth
 SYNTH_TOP ?= dfc_top
 SYNTH_THREADS ?= 2
-SYNTH_JOBS ?= 6
-SYNTH_MEM_LIMIT ?= 20
-SYNTH_BLOCK = $(PYTHON) tools/synth_block.py --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS) \
-	--jobs $(SYNTH_JOBS) --mem-limit $(SYNTH_MEM_LIMIT)
+SYNTH_STEP_WALL ?= 3600
+
+# Three steps at once: the largest step peaks at 5.6 GB and a core's hold
+# repair at 3.9 GB, so three stay within 17 GB of a 24 GB machine.
+SYNTH_JOBS ?= 3
+SYNTH_OPTIONS = --out $(SYNTH_BLOCK_DIR) --threads $(SYNTH_THREADS) --jobs $(SYNTH_JOBS) \
+	--step-wall $(SYNTH_STEP_WALL)
+SYNTH_BLOCK = $(PYTHON) tools/synth_block.py $(SYNTH_OPTIONS)
 
 synth:
-	$(SYNTH_BLOCK) --top $(SYNTH_TOP) --steps synth,time,hold,repair,table
+	$(SYNTH_BLOCK) --top $(SYNTH_TOP)
+	$(PYTHON) tools/time_levels.py $(SYNTH_OPTIONS) --top $(SYNTH_TOP)
 
 # Prove every block's netlist against its RTL, one proof at a time. The
 # budget is wall time for one proof, with room for a loaded machine.
@@ -93,7 +97,8 @@ EQUIV_WALL ?= 7200
 EQUIV_THREADS ?= 4
 
 equiv:
-	$(SYNTH_BLOCK) --steps synth,equiv --equiv-wall $(EQUIV_WALL) --equiv-threads $(EQUIV_THREADS)
+	$(SYNTH_BLOCK)
+	$(PYTHON) tools/equiv_blocks.py --out $(SYNTH_BLOCK_DIR) --wall $(EQUIV_WALL) --threads $(EQUIV_THREADS)
 
 # Unit tests on the netlists of their units, and top-level tests of the C++
 # bench on the whole netlist of dfc_top at full size, all from unknown values
@@ -101,7 +106,7 @@ GATE_SIM_DIR ?= $(BUILD)/gate-sim
 GATE_TOP_TESTS ?= smoke:1
 
 gate-sim: $(TOP_DEFS_H)
-	$(SYNTH_BLOCK) --steps synth
+	$(SYNTH_BLOCK)
 	$(PYTHON) tools/gate_sim.py --out $(GATE_SIM_DIR) \
 	  --drop dv/checkers/dfc_ram_checker.sv \
 	  --rebind dv/checkers/dfc_cntmtr_checker.sv=dv/gate/dfc_cntmtr_gate_bind.sv \
