@@ -351,6 +351,12 @@ class Levels:
 
     def plan(self, levels):
         """Every step of every level, with the steps that each waits for."""
+
+        # Plan the model extractions first, so that the longest chain of steps starts early
+        for name in levels:
+            for child in self.timing_use(name) + self.repaired(name)[1]:
+                self.model(child)
+
         for name in levels:
             use = self.timing_use(name)
             netlist = self.netlist(name, use)
