@@ -651,3 +651,31 @@ flight data themselves.
 The wrappers have no reset. Their contents are guarded by the visibility bits
 and written flags of their users, and the row select of a macro-mapped read
 only steers read data.
+
+Reduced table sizes
+-------------------
+
+The size parameters of ``dfc_top`` (see the interface specification,
+section Build parameters) reach the units through ``dfc_core`` and
+``dfc_stage``. Ports keep the widths of the full sizes at every size, so the
+update address fields and the action fields do not change. Each unit keeps
+only the entries that exist and compares only those on lookup:
+
+* ``dfc_compress`` takes ``LPM_ENTRIES`` and ``RNG_ENTRIES``. An update of an
+  entry at or above the size is dropped, and the visibility query reads such
+  an entry as invisible.
+* ``dfc_rss`` takes ``RSS_CONTEXTS``. An update of a missing context reaches
+  neither RAM and changes no hash type. A header on a missing context reads
+  it as never written, so no field is hashed and the hash and queue are 0.
+  At four contexts the key RAM falls under the wrappers' 4,096 bits and is
+  built from flops, so ``dfc_rss`` then has more cells than at 64.
+* ``dfc_cntmtr`` takes ``COUNTERS`` and ``METERS`` and passes ``COUNTERS`` to
+  ``dfc_len_fix``.
+* ``dfc_update`` takes every size and refuses the commands and actions that
+  name a missing entry, as the interface specification gives. The units
+  behind it are therefore never asked for one in normal operation.
+
+The burst buffer of ``dfc_update`` (two banks of 64 rules of value, mask and
+action, about 140,000 cells), the parser, the ingress and an exact table of
+256 buckets have no size to reduce, so the transmit core holds about 635,000
+cells at the smallest sizes of ``pnr/levels.txt``.
