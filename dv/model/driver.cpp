@@ -60,7 +60,8 @@ void Driver::declare_prefix(Field table, U128 value, int length) {
   const int cw = field_info(table).class_width;
   const int entry = static_cast<int>(list.size());
   const int cls = entry + 1;
-  if (entry >= DEF_LPM_ENTRIES || cls >= (1 << cw)) fail("class-code table full");
+  const int entries = model ? model->sizes().lpm_entries : DEF_LPM_ENTRIES;
+  if (entry >= entries || cls >= (1 << cw)) fail("class-code table full");
   list.push_back({value, length, cls});
 
   Command c = header(DEF_OP_LPM_WRITE, 0, 1, "lpm write");

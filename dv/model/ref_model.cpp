@@ -389,8 +389,21 @@ std::string Completion::str() const {
   return s;
 }
 
-CoreModel::CoreModel(bool receive, int stages, int wc_rules, int ex_buckets)
-    : receive_(receive), stages_(stages), wc_rules_(wc_rules), ex_buckets_(ex_buckets) {
+Sizes full_sizes(bool receive) {
+  Sizes s;
+  if (!receive) {
+    s.wc_rules = 512;
+    s.ex_buckets = 512;
+  }
+  return s;
+}
+
+CoreModel::CoreModel(bool receive, int stages, const Sizes& sizes)
+    : receive_(receive),
+      stages_(stages),
+      wc_rules_(sizes.wc_rules),
+      ex_buckets_(sizes.ex_buckets),
+      sizes_(sizes) {
   reset();
 }
 
@@ -442,8 +455,10 @@ MoverOutcome CoreModel::probe_insert(int stage, const Bits& key) const {
 
 bool CoreModel::action_ok(const Action& a, int stage) const {
   if (a.jump_v && (a.jump_stage <= stage || a.jump_stage >= stages_)) return false;
-  if (a.fate == DEF_FATE_RSS && a.queue >= 64) return false;
+  if (a.fate == DEF_FATE_RSS && a.queue >= sizes_.rss_contexts) return false;
   if (receive_ && a.cnt_v && (a.cnt >> 12) != stage) return false;
+  if (a.cnt_v && (a.cnt & 0xFFF) >= sizes_.counters) return false;
+  if (a.mtr_v && a.mtr >= sizes_.meters) return false;
   return true;
 }
 
@@ -532,7 +547,7 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
       static const int widths[12] = {16, 8, 6, 16, 8, 6, 32, 32, 128, 128, 32, 128};
       const int table = static_cast<int>(h.get(64, 4));
       const int entry = static_cast<int>(h.get(72, 5));
-      if (table >= kLpmTables) {
+      if (table >= kLpmTables || entry >= sizes_.lpm_entries) {
         c.status = DEF_ST_BAD_ARG;
         return c;
       }
@@ -564,6 +579,10 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
     case DEF_OP_RNG_DELETE: {
       const int field = static_cast<int>(h.get(64, 1));
       const int entry = static_cast<int>(h.get(72, 4));
+      if (entry >= sizes_.rng_entries) {
+        c.status = DEF_ST_BAD_ARG;
+        return c;
+      }
       Vis& v = rng_[field][entry];
       if (c.opcode == DEF_OP_RNG_WRITE) {
         const int cls = static_cast<int>(h.get(80, 8));
@@ -700,24 +719,28 @@ Completion CoreModel::run(const std::vector<Bits>& beats, int actual_beats, bool
     }
 
     // Counters, meters and RSS are not shadowed, and the post-section model applies them
-    case DEF_OP_CNT_READ: return c;
+    case DEF_OP_CNT_READ:
+      if (h.get(72, 12) >= static_cast<uint64_t>(sizes_.counters)) c.status = DEF_ST_BAD_ARG;
+      return c;
 
     case DEF_OP_MTR_READ:
-      if (h.get(74, 6)) c.status = DEF_ST_BAD_ARG;
+      if (h.get(64, 16) >= static_cast<uint64_t>(sizes_.meters)) c.status = DEF_ST_BAD_ARG;
       return c;
 
     case DEF_OP_MTR_CONFIG:
-      if (h.get(74, 6) ||
+      if (h.get(64, 16) >= static_cast<uint64_t>(sizes_.meters) ||
           (h.get(82, 1) && (beats[1].get(64, 32) == 0 || beats[1].get(96, 32) == 0)))
         c.status = DEF_ST_BAD_ARG;
       return c;
 
     case DEF_OP_RSS_KEY:
-      if (h.get(76, 4)) c.status = DEF_ST_BAD_ARG;
+      if (h.get(76, 4) || h.get(64, 6) >= static_cast<uint64_t>(sizes_.rss_contexts))
+        c.status = DEF_ST_BAD_ARG;
       return c;
 
     case DEF_OP_RSS_TABLE:
-      if (h.get(72, 4)) c.status = DEF_ST_BAD_ARG;
+      if (h.get(72, 4) || h.get(64, 6) >= static_cast<uint64_t>(sizes_.rss_contexts))
+        c.status = DEF_ST_BAD_ARG;
       return c;
 
     case DEF_OP_COMMIT:

@@ -161,6 +161,22 @@ Result classify(const RuleSet& rules, int stages, const Hv& hv, bool frame_error
                 const PortCfg& cfg, int seq, int epoch, bool parse_error, bool len_est,
                 PostRequest* post = nullptr);
 
+// Table sizes of one instance. A command or action that names an entry at or above a size is
+// refused. Group numbers are never refused, and the model follows 16 groups only.
+struct Sizes {
+  int wc_rules = 1024;
+  int ex_buckets = 1024;
+  int groups = 16;
+  int lpm_entries = 32;
+  int rng_entries = 16;
+  int counters = 4096;
+  int meters = 1024;
+  int rss_contexts = 64;
+};
+
+// The full sizes of the receive or the transmit instance
+Sizes full_sizes(bool receive);
+
 // Command-level state of one instance: what each place holds and who sees it
 struct Completion {
   int opcode = 0;
@@ -173,7 +189,7 @@ struct Completion {
 
 class CoreModel {
  public:
-  CoreModel(bool receive, int stages, int wc_rules, int ex_buckets);
+  CoreModel(bool receive, int stages, const Sizes& sizes);
   void reset();
   Completion execute(const std::vector<Bits>& beats, bool last_on_final = true,
                      int actual_beats = -1);
@@ -182,6 +198,7 @@ class CoreModel {
   int stash_used(int stage) const;
   int segments() const { return wc_rules_ / 64 + 2; }
   int bucket(int table, const Bits& key) const;
+  const Sizes& sizes() const { return sizes_; }
 
   // Exact placement of one stage, with the key of each mover id
   const MoverTable& exact_table(int stage) const { return st_[stage].exact; }
@@ -215,6 +232,7 @@ class CoreModel {
     MoverTable exact;
     std::vector<Bits> keys;
   };
+  Sizes sizes_;
   int active_ = 0;
   MoverOutcome last_insert_;
   Vis lpm_[12][32];

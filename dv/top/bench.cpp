@@ -46,6 +46,71 @@ int pipeline_latency(int stages) {
 
 }  // namespace
 
+// Sizes of a reduced build, given to both the simulator and the bench by the make file
+#ifndef DFC_SIZE_RX_WC_RULES
+#define DFC_SIZE_RX_WC_RULES 1024
+#endif
+#ifndef DFC_SIZE_TX_WC_RULES
+#define DFC_SIZE_TX_WC_RULES 512
+#endif
+#ifndef DFC_SIZE_RX_EX_BUCKETS
+#define DFC_SIZE_RX_EX_BUCKETS 1024
+#endif
+#ifndef DFC_SIZE_TX_EX_BUCKETS
+#define DFC_SIZE_TX_EX_BUCKETS 512
+#endif
+#ifndef DFC_SIZE_GROUPS
+#define DFC_SIZE_GROUPS 16
+#endif
+#ifndef DFC_SIZE_WC_ROWS
+#define DFC_SIZE_WC_ROWS 16
+#endif
+#ifndef DFC_SIZE_LPM_ENTRIES
+#define DFC_SIZE_LPM_ENTRIES 32
+#endif
+#ifndef DFC_SIZE_RNG_ENTRIES
+#define DFC_SIZE_RNG_ENTRIES 16
+#endif
+#ifndef DFC_SIZE_COUNTERS
+#define DFC_SIZE_COUNTERS 4096
+#endif
+#ifndef DFC_SIZE_METERS
+#define DFC_SIZE_METERS 1024
+#endif
+#ifndef DFC_SIZE_RSS_CONTEXTS
+#define DFC_SIZE_RSS_CONTEXTS 64
+#endif
+
+// Fewer groups wrap group numbers and fewer rows alias nibble values, which the model does not
+// follow
+static_assert(DFC_SIZE_GROUPS == 16, "the bench needs 16 groups");
+static_assert(DFC_SIZE_WC_ROWS == 16, "the bench needs stride tiles of 16 rows");
+
+Sizes harness_sizes(int which) {
+  Sizes s;
+  s.wc_rules = which == kReceive ? DFC_SIZE_RX_WC_RULES : DFC_SIZE_TX_WC_RULES;
+  s.ex_buckets = which == kReceive ? DFC_SIZE_RX_EX_BUCKETS : DFC_SIZE_TX_EX_BUCKETS;
+  s.groups = DFC_SIZE_GROUPS;
+  s.lpm_entries = DFC_SIZE_LPM_ENTRIES;
+  s.rng_entries = DFC_SIZE_RNG_ENTRIES;
+  s.counters = DFC_SIZE_COUNTERS;
+  s.meters = DFC_SIZE_METERS;
+  s.rss_contexts = DFC_SIZE_RSS_CONTEXTS;
+  return s;
+}
+
+bool harness_reduced() {
+  for (int w = 0; w < 2; ++w) {
+    const Sizes s = harness_sizes(w);
+    const Sizes f = full_sizes(w == kReceive);
+    if (s.wc_rules != f.wc_rules || s.ex_buckets != f.ex_buckets || s.groups != f.groups ||
+        s.lpm_entries != f.lpm_entries || s.rng_entries != f.rng_entries ||
+        s.counters != f.counters || s.meters != f.meters || s.rss_contexts != f.rss_contexts)
+      return true;
+  }
+  return false;
+}
+
 TapBeat MacModel::drive(uint64_t cycle, TapPins& pins) {
   TapBeat beat;
   *pins.tvalid = 0;
@@ -295,12 +360,12 @@ Instance::Instance(Bench& b, int w)
       which(w),
       name(w == kReceive ? "rx" : "tx"),
       stages(w == kReceive ? 4 : 1),
-      wc_rules(w == kReceive ? 1024 : 512),
-      ex_buckets(w == kReceive ? 1024 : 512),
+      sizes(harness_sizes(w)),
+      wc_rules(sizes.wc_rules),
+      ex_buckets(sizes.ex_buckets),
       latency(pipeline_latency(w == kReceive ? 4 : 1)),
       ingress(pipeline_latency(w == kReceive ? 4 : 1)),
-      core(w == kReceive, w == kReceive ? 4 : 1, w == kReceive ? 1024 : 512,
-           w == kReceive ? 1024 : 512) {
+      core(w == kReceive, w == kReceive ? 4 : 1, sizes) {
   Vdfc_top* t = b.top.get();
   if (w == kReceive) {
     BIND_PINS(pins, rx)

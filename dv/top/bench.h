@@ -187,6 +187,11 @@ struct Expected {
   std::vector<uint8_t> head;  // captured bytes, for mismatch reports
 };
 
+// Table sizes that the harness was built with, the full sizes unless DFC_SIZE_* defines name
+// others
+Sizes harness_sizes(int which);
+bool harness_reduced();
+
 class Instance {
  public:
   Instance(Bench& bench, int which);
@@ -195,6 +200,7 @@ class Instance {
   const char* name;
   InstancePins pins{};
   int stages;
+  Sizes sizes;
   int wc_rules;
   int ex_buckets;
   int latency;
