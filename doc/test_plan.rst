@@ -301,6 +301,82 @@ how many of each operation it sent, how many were refused as the model
 expected, how many ordered pairs of operations were seen, and the cycles
 between completions spent on each operation.
 
+Reduced table sizes
+-------------------
+
+``make test`` also builds a second harness from the same bench and model,
+with smaller tables, in ``top_reduced`` of the build folder, and runs the
+tests of ``dv/top/tests_reduced.list`` on it. ``TOP_REDUCED_SIZES`` in
+``dv/top/top.mk`` holds the sizes. Each one is given to the simulator as a
+parameter of ``dfc_top`` and to the bench as a ``DFC_SIZE_*`` define, so the
+reference model and the driver use the same limits. You run one test with
+``make top-run-reduced TOP_TEST=reduced_limits TOP_SEED=1``.
+
+=================  =======  ==================
+Parameter          Harness  Default
+=================  =======  ==================
+``RX_WC_RULES``    128      1024
+``TX_WC_RULES``    64       512
+``RX_EX_BUCKETS``  256      1024
+``TX_EX_BUCKETS``  256      512
+``GROUPS``         16       16
+``WC_ROWS``        16       16
+``LPM_ENTRIES``    8        32
+``RNG_ENTRIES``    4        16
+``COUNTERS``       256      4096
+``METERS``         64       1024
+``RSS_CONTEXTS``   4        64
+=================  =======  ==================
+
+``GROUPS`` and ``WC_ROWS`` keep their defaults, because below them lookups no
+longer follow the rules (:doc:`interface`, Build parameters). Each test first
+reads ``SIZES`` and ``BUILD``, so a harness whose parameters did not reach the
+design fails at once.
+
+================  ===============================================================
+Test              What it covers
+================  ===============================================================
+reduced_smoke     A policy that uses every table up to its last entry on both
+                  instances. Stage 0 has one rule per entry of the IPv4 source
+                  prefix table, and one rule per entry of both port range
+                  tables in a group whose profile selects the range class
+                  codes. These rules fill the top rows of the last searched
+                  segment, so the last of them is the last rule searched.
+                  Exact flows sit in three receive stages, and the actions name
+                  the last counter of every bank, the last meter and the last
+                  RSS context. Frames reach every rule and flow on both ports,
+                  then random frames follow. The counters and both halves of
+                  both meters are read back.
+reduced_limits    The same policy, then for every size the first entry past
+                  the end and the highest entry that its field can hold: LPM
+                  writes and deletes in all 12 tables, range writes and
+                  deletes, counter reads with clear, meter configurations and
+                  reads, RSS key and table writes, bursts, deletes and swaps
+                  past the last segment, and defaults, bursts and inserts whose
+                  action names a counter, meter or RSS context past the end.
+                  Each must be BAD_ARG, and the same command at the last entry
+                  must succeed. Frames after a commit, and reads of counter 0
+                  and meter 0, show that the refused commands changed nothing.
+                  Stage 0 is then filled to its last rule, the last spare
+                  segment of receive stage 1 is swapped into its last searched
+                  position, and 26 keys of one bucket pair fill both buckets
+                  and the stash.
+reduced_random    400 random steps on each instance over the same policy. LPM,
+                  range, counter, meter, RSS, default, burst and insert
+                  commands draw their indexes below twice each size, so about
+                  half of the drawn indexes are past it, between flow deletes,
+                  commits and traffic. The model must refuse exactly the
+                  commands that name an entry past a size.
+================  ===============================================================
+
+The suite runs two seeds of each. Every result, completion and read is
+checked against the reference model, as in the other top-level tests, and the
+statistics at the end. The status that the specification gives each boundary
+command is written in the test, and the test fails where the model disagrees.
+The three tests also run on the full harness, where their limits are the full
+sizes and the commands past a field's width are left out. ``make fcov``,
+``make coverage`` and ``make regress`` do not run them.
+
 Functional coverage
 -------------------
 

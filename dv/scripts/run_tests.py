@@ -25,8 +25,10 @@ NOT_RUN = "not run"
 
 
 class Test:
-    def __init__(self, kind, name, seed, unit_dir=None, defines=()):
+    def __init__(self, kind, name, seed, unit_dir=None, defines=(), reduced=False):
         self.kind = kind
+        # A top-level test of the reduced-size harness
+        self.reduced = reduced
         self.unit = name
         self.defines = list(defines)
         # A unit run with defines is named after them, for example update+TB_TRANSMIT
@@ -69,9 +71,9 @@ def discover_units(root):
     return units
 
 
-def discover_top_tests(root):
+def discover_top_tests(root, list_name="tests.list"):
     tests = []
-    path = root / "dv/top/tests.list"
+    path = root / "dv/top" / list_name
     if not path.is_file():
         return tests
     for line in path.read_text().splitlines():
@@ -107,6 +109,8 @@ def collect(root, only=None, harness=""):
     tests = []
     for name, seed in discover_top_tests(root):
         tests.append(Test("top", name, seed))
+    for name, seed in discover_top_tests(root, "tests_reduced.list"):
+        tests.append(Test("top", name, seed, reduced=True))
     units = discover_units(root)
     for name, folder in units.items():
         for seed, defines in read_seeds(folder / "seeds"):
@@ -234,7 +238,8 @@ def run_unit(root, test, build, timeout):
 
 def run_top(root, test, build, timeout, harness):
     if not harness:
-        return NOT_RUN, "no top-level harness is defined", None
+        which = "reduced-size harness" if test.reduced else "top-level harness"
+        return NOT_RUN, f"no {which} is defined", None
     binary = Path(harness)
     if not binary.is_absolute():
         binary = root / binary
@@ -251,7 +256,7 @@ def run_top(root, test, build, timeout, harness):
     return state, detail, log
 
 
-def run_all(root, tests, build, jobs, timeout, harness, report=None):
+def run_all(root, tests, build, jobs, timeout, harness, report=None, reduced_harness=""):
     """Run the tests in parallel and fill in their status."""
     build.mkdir(parents=True, exist_ok=True)
 
@@ -271,7 +276,8 @@ def run_all(root, tests, build, jobs, timeout, harness, report=None):
             if test.status != PASSED and log:
                 test.detail += f", see {log}"
         else:
-            test.status, test.detail, log = run_top(root, test, build, timeout, harness)
+            binary = reduced_harness if test.reduced else harness
+            test.status, test.detail, log = run_top(root, test, build, timeout, binary)
             if test.status != PASSED and log:
                 test.detail += f", see {log}"
         test.seconds = time.monotonic() - start
@@ -291,6 +297,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT, help="seconds per test")
     parser.add_argument("--harness", default="", help="top-level harness binary")
+    parser.add_argument("--reduced-harness", default=os.environ.get("TOP_REDUCED_HARNESS", ""),
+                        help="harness built with reduced table sizes, for the tests of "
+                        "dv/top/tests_reduced.list (default: $TOP_REDUCED_HARNESS)")
     parser.add_argument("--only", action="append",
                         help="run only this test (name or name/seed); a unit's name also "
                         "selects its runs with defines, such as update+TB_TRANSMIT")
@@ -321,7 +330,7 @@ def main():
         with lock:
             print(f"{word:13} {test.label:40} {test.seconds:7.1f} s{detail}", flush=True)
 
-    run_all(root, tests, build, args.jobs, args.timeout, args.harness, report)
+    run_all(root, tests, build, args.jobs, args.timeout, args.harness, report, args.reduced_harness)
 
     # Count known failures apart from the rest. A listed name that is outside
     # the selection is not an error, only one that names no test of the suite.

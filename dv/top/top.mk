@@ -14,7 +14,8 @@ TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp d
 	range_cover.cpp mover.cpp)
 TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_reset.cpp \
 	tests_post.cpp tests_length.cpp \
-	tests_mover.cpp tests_random.cpp tests_fcov.cpp tests_stress.cpp tests_ports.cpp)
+	tests_mover.cpp tests_random.cpp tests_fcov.cpp tests_stress.cpp tests_ports.cpp \
+	tests_reduced.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
 TOP_CXX_OPT ?= -O2
 TOP_X_ASSIGN ?= --x-assign unique
@@ -29,8 +30,18 @@ TOP_DEFS_PERL := if (/^`define\s+DFC_(\w+)\s+(\d+\x27([dhb]))?([0-9A-Fa-f]+)\s*$
 TOP_TEST ?= smoke
 TOP_SEED ?= 1
 
+# A second harness with smaller tables, from the same sources in a folder of its own. Each size
+# goes to the simulator as a parameter of dfc_top and to the bench as a DFC_SIZE_* define.
+TOP_REDUCED_SIZES ?= RX_WC_RULES=128 TX_WC_RULES=64 RX_EX_BUCKETS=256 TX_EX_BUCKETS=256 \
+	GROUPS=16 WC_ROWS=16 LPM_ENTRIES=8 RNG_ENTRIES=4 COUNTERS=256 METERS=64 RSS_CONTEXTS=4
+TOP_REDUCED_BUILD := $(BUILD)/top_reduced
+TOP_REDUCED_HARNESS := $(TOP_REDUCED_BUILD)/obj/Vdfc_top
+TOP_REDUCED_VFLAGS := $(subst --Mdir $(TOP_BUILD)/obj,--Mdir $(TOP_REDUCED_BUILD)/obj,$(TOP_VFLAGS)) \
+	$(addprefix -G,$(TOP_REDUCED_SIZES)) -CFLAGS "$(addprefix -DDFC_SIZE_,$(TOP_REDUCED_SIZES))"
+export TOP_REDUCED_HARNESS
+
 .PHONY: range-cover mover-model top-run top-figures $(TOP_FIGURE_RUNS) top-harness-verilator \
-	regress fcov coverage
+	regress fcov coverage top-harness-reduced top-run-reduced test-harness-reduced top-reduced-sizes
 
 # The model reads the shared definitions through a generated C header
 $(TOP_DEFS_H): rtl/include/dfc_defs.vh dv/top/top.mk
@@ -43,6 +54,37 @@ $(TOP_HARNESS): $(TOP_DEFS_H) $(TOP_MODEL_SRC) $(TOP_BENCH_SRC) $(wildcard dv/mo
 	@echo "top: building the harness"
 	$(SIM_CXX) $(TOP_VFLAGS) $(TOP_RTL) $(TOP_MACRO_MODELS) $(TOP_CHECKERS) \
 	  $(abspath $(TOP_MODEL_SRC) $(TOP_BENCH_SRC))
+
+# Note the sizes in a file that changes only with them, so a new TOP_REDUCED_SIZES rebuilds
+TOP_REDUCED_STAMP := $(TOP_REDUCED_BUILD)/sizes.txt
+
+top-reduced-sizes:
+	@mkdir -p $(TOP_REDUCED_BUILD)
+	@echo "$(TOP_REDUCED_SIZES)" | cmp -s - $(TOP_REDUCED_STAMP) || \
+	  echo "$(TOP_REDUCED_SIZES)" > $(TOP_REDUCED_STAMP)
+
+$(TOP_REDUCED_STAMP): top-reduced-sizes
+
+$(TOP_REDUCED_HARNESS): $(TOP_REDUCED_STAMP) $(TOP_DEFS_H) $(TOP_MODEL_SRC) $(TOP_BENCH_SRC) \
+		$(wildcard dv/model/*.h dv/top/*.h) $(TOP_CHECKERS) $(TOP_RTL_F) \
+		$(wildcard rtl/*.v rtl/core/*.v rtl/ram/*.v) sw/dfc_regs.h
+	@mkdir -p $(TOP_REDUCED_BUILD)
+	@echo "top: building the reduced harness ($(TOP_REDUCED_SIZES))"
+	$(SIM_CXX) $(TOP_REDUCED_VFLAGS) $(TOP_RTL) $(TOP_MACRO_MODELS) $(TOP_CHECKERS) \
+	  $(abspath $(TOP_MODEL_SRC) $(TOP_BENCH_SRC))
+
+top-harness-reduced: $(TOP_REDUCED_HARNESS)
+
+# One test on the reduced harness, for example make top-run-reduced TOP_TEST=reduced_limits
+top-run-reduced: $(TOP_REDUCED_HARNESS)
+	$(TOP_REDUCED_HARNESS) +test=$(TOP_TEST) +seed=$(TOP_SEED)
+
+# Build the reduced harness ahead of the tests. A failed build leaves no binary, so the tests of
+# dv/top/tests_reduced.list fail as not run.
+test-harness-reduced:
+	@$(MAKE) --no-print-directory top-harness-reduced || rm -f $(TOP_REDUCED_HARNESS)
+
+test: test-harness-reduced
 
 # Range cover of the reference example, run with the tests
 $(TOP_BUILD)/test_range_cover: dv/model/test_range_cover.cpp dv/model/range_cover.cpp
