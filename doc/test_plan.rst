@@ -161,6 +161,19 @@ time              frames on both ports reach it, so headers fall on both sides
                   fourth disables the meter. Colors and both halves of every
                   read are checked against the model, and each instance must
                   color headers stamped within 10 ns of a write's time.
+meter_hammer      Every header of both ports on one meter at line rate, then
+                  port 0 on meter A and port 1 on meter B, then A or B at
+                  random, so a meter is charged in back-to-back cycles and two
+                  cycles apart with the other meter between. Rates and burst
+                  sizes keep the buckets near empty or at their cap, with caps
+                  equal to common frame lengths, color-blind and color-aware,
+                  drop red on and off. Every other round adds long frames whose
+                  differences are charged while the other port charges the same
+                  meter. Both meters are written and read under the traffic,
+                  and both halves of each are read back at the end. The test
+                  fails unless each instance reaches 1,000 back-to-back
+                  headers, 500 A, B, A patterns and 20 turns each way between
+                  green and yellow and between yellow and red.
 rss               RSS contexts, hash types, inner and outer tuples and the
                   indirection tables.
 length_true       Frames longer than the window whose IP length understates

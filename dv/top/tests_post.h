@@ -36,5 +36,6 @@ void check_reads_settled(Bench& bench);
 void print_post(Bench& bench);
 
 bool run_length_test(Bench& bench, const std::string& name);
+bool run_meter_test(Bench& bench, const std::string& name);
 
 #endif
