@@ -46,6 +46,11 @@ module dfc_wcam_segment #(
           .wmask(rule_mask),
           .rdata(tile_rows[stride*RULES+:RULES])
       );
+
+      // Leave the nibble bits above the row index unread below 16 rows
+      if (ROW_W < NIBBLE_W) begin : g_short_rows
+        wire unused_key_bits = &{1'b0, key[stride*NIBBLE_W+ROW_W+:NIBBLE_W-ROW_W]};
+      end
     end
   endgenerate
 
