@@ -123,6 +123,13 @@ module dfc_cntmtr #(
   assign mtr_read = upd_ready && (upd_op == `DFC_UOP_MTR_READ);
   assign read_bank = upd_addr[`DFC_UPD_CNT_BANK+:BANK_W];
 
+  // Leave the read index bits past the last counter unread
+  if (INDEX_W < `DFC_UPD_CNT_INDEX_W) begin : g_short_read_index
+    wire unused_read_bits = &{
+      1'b0, upd_addr[`DFC_UPD_CNT_INDEX+INDEX_W+:`DFC_UPD_CNT_INDEX_W-INDEX_W]
+    };
+  end
+
   // Skip frame-error headers
   assign header = in_valid && !in_meta[`DFC_META_FRAME_ERR];
 
@@ -130,6 +137,13 @@ module dfc_cntmtr #(
   for (g = 0; g < BANKS; g = g + 1) begin : g_slot
     assign hdr_count[g] = header && in_ls[`DFC_LS_CNT_V+g];
     assign hdr_index[INDEX_W*g+:INDEX_W] = in_ls[`DFC_LS_CNT+`DFC_LS_CNT_IDX_W*g+:INDEX_W];
+
+    // Leave the index bits past the last counter unread
+    if (INDEX_W < `DFC_LS_CNT_IDX_W) begin : g_short_index
+      wire unused_index_bits = &{
+        1'b0, in_ls[`DFC_LS_CNT+`DFC_LS_CNT_IDX_W*g+INDEX_W+:`DFC_LS_CNT_IDX_W-INDEX_W]
+      };
+    end
   end
 
   assign hdr_meter_v = header && in_ls[`DFC_LS_MTR_V];
