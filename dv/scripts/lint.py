@@ -10,6 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 WAIVERS = ROOT / "dv/scripts/lint.vlt"
 SLANG_WAIVERS = ROOT / "dv/scripts/slang_waivers.txt"
+LEVELS = ROOT / "pnr/levels.txt"
 
 
 def slang_waiver_options():
@@ -48,6 +49,24 @@ def builds(models):
     return result
 
 
+def reduced_levels():
+    """(level, module, parameters) of each container level at reduced sizes."""
+    if not LEVELS.is_file():
+        sys.exit(f"lint: {LEVELS.relative_to(ROOT)} is missing")
+    levels = []
+    for line in LEVELS.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if len(words) < 4 or words[2] != "reduced":
+            continue
+        for word in words[4:]:
+            if not re.match(r"^[A-Za-z_]\w*=\S+$", word):
+                sys.exit(f"lint: bad parameter '{word}' in {LEVELS.relative_to(ROOT)}: {line}")
+        levels.append((words[0], words[1], words[4:]))
+    if not levels:
+        sys.exit(f"lint: no reduced level in {LEVELS.relative_to(ROOT)}")
+    return levels
+
+
 def run(command, log):
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     output = result.stdout + result.stderr
@@ -55,16 +74,19 @@ def run(command, log):
     return result.returncode, output
 
 
-def lint_verilator(top, files, log):
+def lint_verilator(top, files, log, parameters=()):
     command = ["verilator", "--lint-only", "-Wall", "--top-module", top, str(WAIVERS)]
-    command += files
+    command += [f"-G{p}" for p in parameters] + files
     code, output = run(command, log)
     warnings = [l for l in output.splitlines() if l.startswith("%Warning") or l.startswith("%Error")]
     return code == 0 and not warnings, warnings
 
 
-def lint_slang(top, files, log):
-    command = ["slang", "--top", top, "-Wextra", "--libext", ".v"] + slang_waiver_options() + files
+def lint_slang(top, files, log, parameters=()):
+    command = ["slang", "--top", top, "-Wextra", "--libext", ".v"] + slang_waiver_options()
+    for parameter in parameters:
+        command += ["-G", parameter]
+    command += files
     code, output = run(command, log)
     warnings = [l for l in output.splitlines() if ": warning:" in l or ": error:" in l]
     return code == 0 and not warnings, warnings
@@ -82,17 +104,22 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     models = args.models.split()
 
-    targets = builds(models)
+    targets = [(top, top, files, []) for top, files in builds(models)]
     if not targets:
         print("lint: no RTL found")
         return 1
 
+    # Lint each container level of the layout at its reduced sizes, from the list that the layout reads
+    files = ["-f", "rtl/dfc_top.f"] + models
+    for level, module, parameters in reduced_levels():
+        targets.append((f"{module}:{level}", module, files, parameters))
+
     failures = 0
-    for top, files in targets:
+    for name, top, files, parameters in targets:
         for tool, check in (("verilator", lint_verilator), ("slang", lint_slang)):
-            log = build / f"{top}.{tool}.log"
-            ok, warnings = check(top, files, log)
-            print(f"lint: {tool:9} {top:24} {'ok' if ok else 'FAILED'}", flush=True)
+            log = build / f"{name.replace(':', '.')}.{tool}.log"
+            ok, warnings = check(top, files, log, parameters)
+            print(f"lint: {tool:9} {name:24} {'ok' if ok else 'FAILED'}", flush=True)
             if not ok:
                 failures += 1
                 for line in warnings[:20] or [f"see {log}"]:
