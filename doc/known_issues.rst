@@ -19,11 +19,12 @@ Features not built yet
   synthesis gives the receive core on the same path.
 * ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
   ``dfc_stage`` and the transmit ``dfc_core`` flat at reduced table sizes.
-  ``dfc_top`` has no level, because it has no size parameters. The reduced
-  stage and core still hold about 600,000 and 1.2 million cells, because the
-  segment rows, the keybuild group profiles, the compress tables and, through
-  ``dfc_core``, the counters and meters have no size parameters
-  (``pnr/README.rst``).
+  The smallest transmit core that the size parameters give holds about
+  635,000 cells after synthesis, above the 300,000 that one layout run is
+  meant to hold, because the burst buffer of ``dfc_update`` (about 140,000
+  cells for two banks of 64 rules), the parser, the ingress and an exact
+  table of 256 buckets have no size to reduce. ``dfc_top`` would hold well
+  over 1.5 million and has no level.
 
 Missed or partly measured targets
 ---------------------------------
@@ -253,13 +254,14 @@ Weaknesses
   copies stay equal from any state in which the matched registers agree, not
   from reset alone.
 
-* Each layout level is timed alone, with a minimum input delay of 30 ps
-  against a clock that reaches its own flops only through its clock tree, so
-  hold repair puts a delay chain as deep as the tree's insertion delay on
-  every input port. Within a parent the launching flops share the tree, so
-  these buffers are an artefact of the unit levels, and they swell the cell
-  counts of ``pnr/README.rst`` (``dfc_result`` has 965 cells after layout
-  and 394 after synthesis).
+* Each unit level times the ports that face other units from the clock at
+  one of its own flops (``pnr/README.rst``, Constraints), because inside the
+  parent the neighbouring unit's flops hang on the same clock tree. Hold
+  between two units is therefore not checked in a unit level, only in the
+  reduced container levels and in the stitched hold of ``make synth``. The
+  block port groups stay on the ideal clock, so a unit's reset input still
+  takes a delay chain as deep as its tree (the reset copy of ``cntmtr_rx``
+  needed about 520 ps).
 * The unit levels take the unit row of ``syn/dfc_top.sdc`` (625 ps) as the
   maximum delay of every port outside the block port groups. The stitched
   timing of the parents lists only paths with less than 312.5 ps to spare,
