@@ -373,10 +373,17 @@ difference between the timestamp and a meter time is taken with and without a
 borrow in, and the pieces are joined by their borrows. This is done for the
 time from the RAM or a later stage, and for both times that the operation
 right ahead can leave: the time that it found and its own timestamp. Cycle 2
-then picks one of the three differences by that operation's choice, so its
-loop holds a select and the skew compare but no subtraction. The products of
-the refill multipliers are registered at the end of cycle 2, the column sums
-at the end of cycle 3 and the saturated refill at the end of cycle 4.
+then picks one of the three differences by that operation's choice. Whether
+a difference lies in the skew window is also decided in cycle 1, for both
+times of the operation right ahead, from the lowest piece and from whether
+the upper 48 bits of the meter time equal those of the timestamp or of the
+timestamp plus one. For the time from the RAM or a later stage only the two
+upper compares are registered, and the lowest piece is tested in cycle 2. The
+loop of the time step thus holds two selects and the keep choice, with no
+subtraction and no compare. Each rate byte of a refill multiplier has its own
+copy of the elapsed time, registered at the end of cycle 2 and cleared while
+that byte is zero. The column sums are registered at the end of cycle 3 and
+the saturated refill at the end of cycle 4.
 
 A bucket keeps 24 fraction bits below the whole bytes, and the burst size and
 the charge are whole bytes. The token step therefore splits the bucket at the

@@ -156,12 +156,23 @@ module dfc_meter #(
   wire    [   DIFF_W-1:0] moved_less_1;
   wire    [   DIFF_W-1:0] base_diff_1;
   wire    [   DIFF_W-1:0] base_less_1;
+  wire    [TIME_W-PIECE_W:0] ts_next_1;
+  wire                    kept_window_1;
+  wire                    moved_window_1;
+  wire                    base_equal_1;
+  wire                    base_next_1;
   reg     [   DIFF_W-1:0] base_diff_2_reg;
   reg     [   DIFF_W-1:0] base_less_2_reg;
   reg     [   DIFF_W-1:0] kept_diff_2_reg;
   reg     [   DIFF_W-1:0] kept_less_2_reg;
   reg     [   DIFF_W-1:0] moved_diff_2_reg;
   reg     [   DIFF_W-1:0] moved_less_2_reg;
+  reg                     kept_window_2_reg;
+  reg                     moved_window_2_reg;
+  reg                     base_equal_2_reg;
+  reg                     base_next_2_reg;
+  wire                    base_window_2;
+  wire                    window_2;
   wire    [   DIFF_W-1:0] since_diff_2;
   wire    [   DIFF_W-1:0] since_less_2;
   reg     [     PIECES:0] since_borrow_2;
@@ -170,7 +181,6 @@ module dfc_meter #(
   wire                    behind_2;
   wire                    keep_last_2;
   wire    [ELAPSED_W-1:0] elapsed_2;
-  reg     [ELAPSED_W-1:0] elapsed_3_reg;
 
   // Stages 5 and 6
   wire    [    TOK_W-1:0] tc_old_6;
@@ -205,6 +215,20 @@ module dfc_meter #(
 
   integer                 k;
   integer                 join_index;
+
+  // Tell whether a time difference lies in the skew window, from its lowest
+  // piece and whether the meter time's upper bits equal those of the
+  // timestamp or of the timestamp plus one piece. A borrow out of the lowest
+  // piece asks for the first, else for the second.
+  function window_of;
+    input [PIECE_W:0] low_diff;
+    input upper_equal;
+    input upper_next;
+    begin
+      window_of = (low_diff[PIECE_W-1:0] >= SKEW_FLOOR[PIECE_W-1:0]) &&
+          (low_diff[PIECE_W] ? upper_equal : upper_next);
+    end
+  endfunction
 
   // Copy the port reset for the pipeline, and again for the meter flags
   dfc_reset_copy #(
@@ -402,6 +426,18 @@ module dfc_meter #(
     end
   endgenerate
 
+  // Test the skew window a cycle early too. The upper bits are compared
+  // whole, beside the subtraction, so the base time gains no depth.
+  assign ts_next_1 = {1'b0, ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W]} + 1'b1;
+  assign kept_window_1 = window_of(kept_diff_1[PIECE_W:0],
+      last_old_2[TIME_W-1:PIECE_W] == ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W],
+      {1'b0, last_old_2[TIME_W-1:PIECE_W]} == ts_next_1);
+  assign moved_window_1 = window_of(moved_diff_1[PIECE_W:0],
+      ts_reg[TIME_STAGE][TIME_W-1:PIECE_W] == ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W],
+      {1'b0, ts_reg[TIME_STAGE][TIME_W-1:PIECE_W]} == ts_next_1);
+  assign base_equal_1 = base_last_1[TIME_W-1:PIECE_W] == ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W];
+  assign base_next_1 = {1'b0, base_last_1[TIME_W-1:PIECE_W]} == ts_next_1;
+
   always @(posedge clk) begin
     base_last_2_reg       <= base_last_1;
     prev_time_match_2_reg <= prev_time_match_1;
@@ -412,6 +448,10 @@ module dfc_meter #(
     kept_less_2_reg       <= kept_less_1;
     moved_diff_2_reg      <= moved_diff_1;
     moved_less_2_reg      <= moved_less_1;
+    kept_window_2_reg     <= kept_window_1;
+    moved_window_2_reg    <= moved_window_1;
+    base_equal_2_reg      <= base_equal_1;
+    base_next_2_reg       <= base_next_1;
   end
 
   // Join the pieces by their borrows. Every piece is a short subtraction,
@@ -438,15 +478,13 @@ module dfc_meter #(
   // meter's time, and so do a length fix and a read.
   assign last_old_2 = prev_time_match_2_reg ? last_reg[TIME_STAGE+1] : base_last_2_reg;
   assign behind_2 = since_last_2[TIME_W];
+  assign base_window_2 = window_of(base_diff_2_reg[PIECE_W:0], base_equal_2_reg, base_next_2_reg);
+  assign window_2 = !prev_time_match_2_reg ? base_window_2 :
+      prev_keep_2_reg ? kept_window_2_reg : moved_window_2_reg;
   assign keep_last_2 = fix_reg[TIME_STAGE] || read_reg[TIME_STAGE] ||
-      ((&since_last_2[TIME_W:PIECE_W]) && (since_last_2[PIECE_W-1:0] >= SKEW_FLOOR[PIECE_W-1:0]) &&
-       !init_reg[TIME_STAGE]);
+      (window_2 && !init_reg[TIME_STAGE]);
   assign elapsed_2 = behind_2 ? {ELAPSED_W{1'b0}} :
       (|since_last_2[TIME_W-1:ELAPSED_W]) ? {ELAPSED_W{1'b1}} : since_last_2[ELAPSED_W-1:0];
-
-  always @(posedge clk) begin
-    elapsed_3_reg <= elapsed_2;
-  end
 
   // Multiply the refills
   dfc_meter_refill #(
@@ -455,8 +493,8 @@ module dfc_meter #(
       .REFILL_W (REFILL_W)
   ) u_refill_c (
       .clk    (clk),
-      .rate   (cfg_reg[3][CFG_CIR+:RATE_W]),
-      .elapsed(elapsed_3_reg),
+      .rate   (cfg_reg[TIME_STAGE][CFG_CIR+:RATE_W]),
+      .elapsed(elapsed_2),
       .refill (refill_c_5)
   );
 
@@ -466,8 +504,8 @@ module dfc_meter #(
       .REFILL_W (REFILL_W)
   ) u_refill_p (
       .clk    (clk),
-      .rate   (cfg_reg[3][CFG_PIR+:RATE_W]),
-      .elapsed(elapsed_3_reg),
+      .rate   (cfg_reg[TIME_STAGE][CFG_PIR+:RATE_W]),
+      .elapsed(elapsed_2),
       .refill (refill_p_5)
   );
 

@@ -25,6 +25,8 @@ module dfc_meter_refill #(
   localparam PART_W = 2 * SLICE_W;
   localparam PARTS = RATE_SLICES * ELAPSED_SLICES;
 
+  reg     [           RATE_W-1:0] rate_reg;
+  reg     [RATE_SLICES*ELAPSED_W-1:0] elapsed_reg;
   reg     [    PARTS*PART_W-1:0] part;
   reg     [COLUMNS*COLUMN_W-1:0] column;
   reg     [COLUMNS*COLUMN_W-1:0] column_reg;
@@ -37,6 +39,17 @@ module dfc_meter_refill #(
   integer                        j;
   integer                        k;
 
+  // Give each rate byte its own copy of the elapsed time, so that every
+  // elapsed bit drives a single byte multiplier. A copy is cleared while its
+  // rate byte is zero, which leaves the product as it is and keeps synthesis
+  // from joining the copies back into one register.
+  always @(posedge clk) begin
+    rate_reg <= rate;
+    for (i = 0; i < RATE_SLICES; i = i + 1) begin
+      elapsed_reg[i*ELAPSED_W+:ELAPSED_W] <= (|rate[i*SLICE_W+:SLICE_W]) ? elapsed : {ELAPSED_W{1'b0}};
+    end
+  end
+
   // Multiply byte by byte, add up each byte column and register the sums,
   // so that the carries across the columns have a cycle of their own
   always @* begin
@@ -44,7 +57,7 @@ module dfc_meter_refill #(
     for (i = 0; i < RATE_SLICES; i = i + 1) begin
       for (j = 0; j < ELAPSED_SLICES; j = j + 1) begin
         part[(i*ELAPSED_SLICES+j)*PART_W+:PART_W] =
-            rate[i*SLICE_W+:SLICE_W] * elapsed[j*SLICE_W+:SLICE_W];
+            rate_reg[i*SLICE_W+:SLICE_W] * elapsed_reg[i*ELAPSED_W+j*SLICE_W+:SLICE_W];
         column[(i+j)*COLUMN_W+:COLUMN_W] = column[(i+j)*COLUMN_W+:COLUMN_W] +
             {{(COLUMN_W - SLICE_W) {1'b0}}, part[(i*ELAPSED_SLICES+j)*PART_W+:SLICE_W]};
         column[(i+j+1)*COLUMN_W+:COLUMN_W] = column[(i+j+1)*COLUMN_W+:COLUMN_W] +
