@@ -147,29 +147,25 @@ module dfc_keybuild_checker #(
   assign profile_write = upd && upd_valid && (upd_target == `DFC_TGT_KEYBUILD) &&
       (upd_stage == 2'(STAGE)) && (upd_op == `DFC_UOP_PROF_WRITE);
 
-  // Write the copies named by vis_we, else copy the view to the other epoch
+  // Write the copies named by vis_we, else copy the view to the other epoch.
+  // The loops run only in the cycles that change a profile, to keep the
+  // harness fast.
   always_ff @(posedge clk) begin
-    for (int copy = 0; copy < 2; copy++) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        if (profile_reset) begin
-          profile_model[copy][g] <= '0;
-        end else if (profile_write && upd_vis_we[copy] && (int'(upd_addr[`DFC_GROUP_W-1:0]) == g))
-        begin
-          profile_model[copy][g] <= upd_data[PROF_W-1:0];
-        end else if (view_copy && (int'(view_copy_epoch) != copy)) begin
-          profile_model[copy][g] <= profile_model[1-copy][g];
+    if (profile_reset || profile_write || view_copy) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          if (profile_reset) begin
+            profile_model[copy][g] <= '0;
+          end else if (profile_write && upd_vis_we[copy] &&
+                       (int'(upd_addr[`DFC_GROUP_W-1:0]) == g)) begin
+            profile_model[copy][g] <= upd_data[PROF_W-1:0];
+          end else if (view_copy && (int'(view_copy_epoch) != copy)) begin
+            profile_model[copy][g] <= profile_model[1-copy][g];
+          end
         end
       end
     end
   end
-
-  // Key space byte, 0 past the class codes
-  function automatic logic [7:0] key_space_byte(logic [`DFC_HV_W-1:0] header,
-                                                logic [`DFC_CLS_W-1:0] codes, int index);
-    if (index < `DFC_HV_BYTES) return header[8*index+:8];
-    if (index < `DFC_KSP_BYTES) return codes[8*(index-`DFC_HV_BYTES)+:8];
-    return 8'h00;
-  endfunction
 
   // Short field vector, from the innermost layer block where the field has one
   function automatic logic [`DFC_SFV_W-1:0] short_fields(logic [`DFC_HV_W-1:0] header,
@@ -194,32 +190,46 @@ module dfc_keybuild_checker #(
     return fields;
   endfunction
 
-  // Expected keys of the input cycle, from the profile of the header's epoch and group
+  // Expected keys of a lookup in the input cycle, from the profile of its epoch
+  // and group. A selector past the class codes reads 0.
   logic [       PROF_W-1:0] profile;
+  logic [   `DFC_KSP_W-1:0] key_space;
   logic [   `DFC_SFV_W-1:0] fields;
+  int                       index;
   logic [`DFC_EX_KEY_W-1:0] expected_ex_key;
   logic [`DFC_WC_KEY_W-1:0] expected_wc_key;
   logic                     expected_ex_en;
 
   always_comb begin
-    profile = profile_model[epoch][int'(group) % GROUPS];
-
+    profile = '0;
+    key_space = '0;
+    fields = '0;
+    index = 0;
     expected_ex_key = '0;
-    for (int j = 0; j < `DFC_EX_SEL_N; j++) begin
-      expected_ex_key[8*j+:8] = key_space_byte(
-          hv, cls, int'(profile[`DFC_PROF_BSEL+`DFC_EX_SEL_W*j+:`DFC_EX_SEL_W])) &
-          profile[`DFC_PROF_MASK+8*j+:8];
-    end
-    expected_ex_key[`DFC_EX_KEY_W-1-:`DFC_GROUP_W] = group;
-
-    fields = short_fields(hv, cls);
     expected_wc_key = '0;
-    for (int k = 0; k < `DFC_WC_SEL_N; k++) begin
-      expected_wc_key[4*k+:4] = fields[4*profile[`DFC_PROF_NSEL+`DFC_WC_SEL_W*k+:`DFC_WC_SEL_W]+:4];
-    end
-    expected_wc_key[`DFC_WC_KEY_W-1-:`DFC_GROUP_W] = group;
+    expected_ex_en = 1'b0;
 
-    expected_ex_en = lookup && profile[`DFC_PROF_EXEN];
+    if (lookup) begin
+      profile = profile_model[epoch][int'(group)%GROUPS];
+
+      key_space = {cls, hv};
+      for (int j = 0; j < `DFC_EX_SEL_N; j++) begin
+        index = int'(profile[`DFC_PROF_BSEL+`DFC_EX_SEL_W*j+:`DFC_EX_SEL_W]);
+        if (index < `DFC_KSP_BYTES) begin
+          expected_ex_key[8*j+:8] = key_space[8*index+:8] & profile[`DFC_PROF_MASK+8*j+:8];
+        end
+      end
+      expected_ex_key[`DFC_EX_KEY_W-1-:`DFC_GROUP_W] = group;
+
+      fields = short_fields(hv, cls);
+      for (int k = 0; k < `DFC_WC_SEL_N; k++) begin
+        index = int'(profile[`DFC_PROF_NSEL+`DFC_WC_SEL_W*k+:`DFC_WC_SEL_W]);
+        expected_wc_key[4*k+:4] = fields[4*index+:4];
+      end
+      expected_wc_key[`DFC_WC_KEY_W-1-:`DFC_GROUP_W] = group;
+
+      expected_ex_en = profile[`DFC_PROF_EXEN];
+    end
   end
 
   // Carry them to the output cycle
