@@ -14,9 +14,9 @@ Features not built yet
   of memory after 10 minutes 46 seconds in mapping), so ``make synth``
   synthesizes it block by block and stitches the netlists.
 * ``dfc_top`` is timed for setup only by the router's timer, with the
-  extracted models of its five stages and without wires. Its 465 ps (``make
-  synth`` on ``73972a4``) are therefore not comparable with the 4.0 ps that
-  synthesis gives the receive core on the same path.
+  extracted models of its five stages and without wires. Its 782 ps (``make
+  synth`` on ``d55852a``) are therefore not comparable with the 306 ps that
+  synthesis gives each core.
 * ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
   ``dfc_stage`` and the transmit ``dfc_core`` flat at reduced table sizes.
   The smallest transmit core that the size parameters give holds about
@@ -39,10 +39,10 @@ Missed or partly measured targets
   removed is not known. The transmit core of that time came to -25.5 ps after
   buffering, all in the old mover (``syn/README.rst``, Buffering before the
   RTL change).
-* The least margin of the block is 4.0 ps in the receive core, inside the
-  meter of ``dfc_cntmtr`` from ``u_committed.refill_less_cap_reg`` to
-  ``tc_reg`` (``make synth`` on ``73972a4``). A layout that adds more than
-  that misses there.
+* The least setup margin of the stitched cores is 306 ps, inside the parser
+  from ``u_tunnel_ext.offset_reg`` to ``u_inner_l2.hv_reg`` (``make synth`` on
+  ``d55852a``), a little under the tenth of the period that the meter now
+  keeps. No other endpoint of either core has less than 312.5 ps.
 * On the netlist of ``dfc_cntmtr`` the reset copy, bank response, bucket
   limit, frame end queue, held update and length fix checks of its checker are
   tied off, because they probe RTL registers and wires that the netlist does
@@ -67,10 +67,16 @@ Missed or partly measured targets
 * Of the levels of ``make pnr``, the counter and meter, update engine,
   compress and receive exact units and the three reduced containers have not
   been run (``pnr/README.rst``).
-* The keybuild unit (``keybuild`` of ``make pnr``) has not been laid out in
-  two attempts. At 50 % utilization global routing stopped for congestion,
-  and at 30 % detailed routing still had 561 violations after 23 iterations.
-  Hold repair had added about 75,000 buffers to its 151,273 placed cells.
+* The counter and meter unit of the receive core (``cntmtr_rx`` of ``make
+  pnr``) has not been laid out in two attempts. Both stopped in detailed
+  routing with 23,000 to 34,000 violations that did not fall after six and
+  seven iterations, almost all of them metal spacing on M4 at the pin edges of
+  its 280 ``fakeregfile_128x64`` macros (the counter banks), with 2 um and then
+  6 um left around each macro. Global routing had used 8.8 % of the tracks,
+  and setup (720.1 and 1,130.8 ps) and hold (20.0 ps) were met after global
+  routing. ``cntmtr_tx`` has the same counter banks and was not run. The
+  counter banks would need macros whose pins the router can reach, or fewer,
+  larger macros.
 * The transmit exact unit (``exact_tx`` of ``make pnr``) misses hold at the
   fast corner by 0.1 ps after routing, between two registers with 29 ps of
   clock skew.
