@@ -25,13 +25,6 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
-
-# Give the 280 register files of the counter banks room for their 211 M4
-# pins each. With 2 um between them, detailed routing of cntmtr_rx still had
-# 23,131 spacing violations on M4 after seven iterations.
-ifneq ($(filter cntmtr_%,$(DFC_LEVEL)),)
-export MACRO_PLACE_HALO = 6 6
-endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
