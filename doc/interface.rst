@@ -46,12 +46,13 @@ Parameter          Default  Meaning
                             of two and at least 256
 ``GROUPS``         16       group profiles per stage, a power of two and at least 2
 ``WC_ROWS``        16       rows of each stride tile of a wildcard segment
-``LPM_ENTRIES``    32       entries of each of the 12 prefix tables, a multiple of 4
+``LPM_ENTRIES``    32       entries of each of the 12 prefix tables, a power of two
                             and at least 4
 ``RNG_ENTRIES``    16       entries of each of the 2 range tables, a power of two and
                             at least 2
-``COUNTERS``       4096     counter pairs per bank (4 banks), a power of two
-``METERS``         1024     meters per instance, a power of two
+``COUNTERS``       4096     counter pairs per bank (4 banks), a power of two and at
+                            least 2
+``METERS``         1024     meters per instance, a power of two and at least 2
 ``RSS_CONTEXTS``   64       RSS contexts per instance, a power of two and at least 2
 =================  =======  =========================================================
 

@@ -2,9 +2,9 @@
 
 # Time the ports that face other units against a virtual copy of the clock.
 # Inside the parent the neighbouring unit's flops hang on the same clock tree
-# as this level's own, so after the clock tree unit_latency.tcl gives this
-# clock the level's own insertion delay as source latency. The block's port
-# groups stay on clk, because the outside is not on the block's tree.
+# as this level's own, so after the clock tree post_cts.tcl moves these
+# delays to clk at one of the level's own flops. The block's port groups stay
+# on clk, because the outside is not on the block's tree.
 set unit_clock clk_unit
 
 # Take the clock, the unit defaults and the block's port groups
@@ -21,7 +21,9 @@ if {[lsearch -exact {dfc_core dfc_top} $::env(DFC_MODULE)] < 0} {
 }
 
 # Replace the unit defaults by the level's budgets, one line each of
-# direction, port pattern and maximum delay in ps
+# direction, port pattern and maximum delay in ps. A budget must name unit
+# ports only, because setting a delay on clk_unit drops the port's delays on
+# clk.
 if {[info exists ::env(DFC_BUDGETS)] && $::env(DFC_BUDGETS) ne ""} {
   foreach {direction pattern delay} $::env(DFC_BUDGETS) {
     set ports [get_ports $pattern]
