@@ -64,9 +64,12 @@ Missed or partly measured targets
   aside. Its stages did not route over the segment abstracts, which block M1
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
-* Of the levels of ``make pnr``, the counter and meter, update engine,
-  compress and receive exact units and the three reduced containers have not
-  been run (``pnr/README.rst``).
+* Of the levels of ``make pnr``, the reduced transmit core (``core_tx``) has
+  not been run, and the levels that ran before the present unit port timing
+  (``result``, ``regs_rx``, ``regs_tx``, ``ingress``, ``update_hop``,
+  ``pipe``, ``len_fix_rx``, ``len_fix_tx``, ``rss``, ``resolve_rx``,
+  ``resolve_tx``, ``parser`` and ``segment``) have not been run again under
+  it (``pnr/README.rst``).
 * The counter and meter unit of the receive core (``cntmtr_rx`` of ``make
   pnr``) has not been laid out in two attempts. Both stopped in detailed
   routing with 23,000 to 34,000 violations that did not fall after six and
@@ -77,9 +80,6 @@ Missed or partly measured targets
   routing. ``cntmtr_tx`` has the same counter banks and was not run. The
   counter banks would need macros whose pins the router can reach, or fewer,
   larger macros.
-* The transmit exact unit (``exact_tx`` of ``make pnr``) misses hold at the
-  fast corner by 0.1 ps after routing, between two registers with 29 ps of
-  clock skew.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
