@@ -77,9 +77,11 @@ Missed or partly measured targets
   its 280 ``fakeregfile_128x64`` macros (the counter banks), with 2 um and then
   6 um left around each macro. Global routing had used 8.8 % of the tracks,
   and setup (720.1 and 1,130.8 ps) and hold (20.0 ps) were met after global
-  routing. ``cntmtr_tx`` has the same counter banks and was not run. The
-  counter banks would need macros whose pins the router can reach, or fewer,
-  larger macros.
+  routing. ``cntmtr_tx``, with the same counter banks, stopped the same way
+  in its one attempt, where the router gave up by itself with 38,648
+  violations that it placed at fixed pins and obstructions. The counter banks
+  would need macros whose pins the router can reach, or fewer, larger
+  macros.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
