@@ -43,8 +43,7 @@ foreach line [split [read $handle] "\n"] {
         $line -> direction delay bound port]} {
     error "pnr: cannot parse '$line' in $constraints"
   }
-  set_${direction}_delay -clock clk -reference_pin [get_pins $reference_name] -$bound $delay \
-    [get_ports $port]
+  set_${direction}_delay -clock clk -reference_pin $reference -$bound $delay [get_ports $port]
   incr moved
 }
 close $handle
