@@ -648,16 +648,54 @@ defaults and segment maps.
 RAM wrappers
 ------------
 
-``dfc_ram_sp`` (single port, ``DEPTH``, ``WIDTH``) and ``dfc_ram_1r1w`` read
-with a latency of one cycle. Up to 4,096 bits they are flops. Above that they
-tile the ASAP7 ``fakeram7_256x256``, ``fakeram7_256x32`` and
-``fakeregfile_128x64`` macros. A write and a read of the same address in the
-same cycle of a 1R1W wrapper is an assertion failure, so users forward in
-flight data themselves.
+``dfc_ram_sp`` (single port, ``DEPTH``, ``WIDTH``) and ``dfc_ram_1r1w`` (one
+read and one write port) read with a latency of one cycle: read data is valid
+in the cycle after ``ren`` and holds until the next read. Up to 4,096 bits
+they are flops. Above that ``dfc_ram_sp`` tiles the ASAP7
+``fakeram7_256x256`` and ``fakeram7_256x32`` macros, and ``dfc_ram_1r1w``
+tiles ``fakeram7_2048x39``. Every macro is single-port and has no write mask.
 
-The wrappers have no reset. Their contents are guarded by the visibility bits
-and written flags of their users, and the row select of a macro-mapped read
-only steers read data.
+The macro form of ``dfc_ram_1r1w`` holds two copies of the array and one
+live bit per word in flops, which names the copy that holds the word's latest
+write. A read goes to the live copy. A write in the same cycle goes to the
+other copy, and a write in a cycle with no read goes to copy 0. The write
+then sets the word's live bit to the copy it wrote. So a read and a write
+never meet on one macro.
+
+The two ports behave as follows, in both forms:
+
+* A read of the word written in the same cycle returns the value before the
+  write. A read in the next cycle returns the new value.
+* Two writes to one word in consecutive cycles leave the second value.
+* A write with no read changes no read data.
+
+``rst`` of ``dfc_ram_1r1w`` sets every live bit to copy 0, so after a reset a
+word holds no defined value until it is written. The counter banks and the
+meter drive ``rst`` from the reset copy of their written and enable flags, so
+the live bits never leave reset after those flags, and every word that a
+flag marks as written was written after the reset. The flop form ignores
+``rst``. The counter banks and the meter still skip a read of the word that
+their write stage writes in the same cycle, and forward the newer value.
+
+.. list-table:: Counter and meter macros per instance, full sizes
+   :header-rows: 1
+
+   * - Array
+     - Words x bits
+     - Macros
+   * - Counter bank (four per instance)
+     - 4,096 x 128
+     - 16 (2 copies, 2 rows, 4 columns)
+   * - Meter state
+     - 1,024 x 176
+     - 10 (2 copies, 1 row of which half is used, 5 columns)
+   * - Instance
+     -
+     - 74 (0.248 mm2 of macro area), and 17,408 live bits in flops
+
+``dfc_ram_sp`` has no reset. Its contents are guarded by the visibility bits
+and written flags of its users, and the row and copy selects of a
+macro-mapped read only steer read data.
 
 Reduced table sizes
 -------------------

@@ -31,7 +31,11 @@ module dfc_counter_bank_checker #(
     input logic [      `DFC_LEN_W-1:0] step_len,
     input logic [                63:0] step_old_packets,
     input logic [                63:0] step_old_bytes,
-    input logic [               127:0] step_new
+    input logic [               127:0] step_new,
+    input logic                        ram_read,
+    input logic [$clog2(COUNTERS)-1:0] ram_read_index,
+    input logic                        ram_write,
+    input logic [$clog2(COUNTERS)-1:0] ram_write_index
 );
 
   localparam int LAT = 4;
@@ -168,6 +172,15 @@ module dfc_counter_bank_checker #(
            step_old_bytes, step_new);
   end
 
+  // The RAM read skips a word that stage 4 writes
+  ram_read_skips_write :
+  assert property (!(ram_read && ram_write && ram_read_index == ram_write_index))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: counter %0d read and written in one cycle", ram_read_index);
+  end
+
 endmodule
 
 bind dfc_counter_bank dfc_counter_bank_checker #(
@@ -191,5 +204,9 @@ bind dfc_counter_bank dfc_counter_bank_checker #(
     .step_len        (len_3_reg),
     .step_old_packets(old_packets_3),
     .step_old_bytes  (old_bytes_3),
-    .step_new        (new_3)
+    .step_new        (new_3),
+    .ram_read        (read_enable),
+    .ram_read_index  (index_1_reg),
+    .ram_write       (op_4_reg),
+    .ram_write_index (index_4_reg)
 );

@@ -34,7 +34,11 @@ module dfc_meter_checker #(
     input logic [              55:0] tc_old,
     input logic [              55:0] tp_old,
     input logic [              55:0] tc_new,
-    input logic [              55:0] tp_new
+    input logic [              55:0] tp_new,
+    input logic                      state_read,
+    input logic [$clog2(METERS)-1:0] state_read_meter,
+    input logic                      state_write,
+    input logic [$clog2(METERS)-1:0] state_write_meter
 );
 
   int failures = 0;
@@ -186,6 +190,15 @@ module dfc_meter_checker #(
     $error("%m: read of meter %0d finds it enabled before its configuration", token_meter);
   end
 
+  // The state read skips a meter that the write stage writes
+  state_read_skips_write :
+  assert property (!(state_read && state_write && state_read_meter == state_write_meter))
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("%m: state of meter %0d read and written in one cycle", state_read_meter);
+  end
+
 endmodule
 
 bind dfc_meter dfc_meter_checker #(
@@ -212,5 +225,9 @@ bind dfc_meter dfc_meter_checker #(
     .tc_old      (tc_old_6),
     .tp_old      (tp_old_6),
     .tc_new      (tc_new_6),
-    .tp_new      (tp_new_6)
+    .tp_new      (tp_new_6),
+    .state_read       (state_ren),
+    .state_read_meter (op_meter),
+    .state_write      (active[WRITE_STAGE]),
+    .state_write_meter(meter_reg[WRITE_STAGE])
 );

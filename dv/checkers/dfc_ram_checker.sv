@@ -4,8 +4,7 @@
 
 module dfc_ram_checker #(
     parameter int DEPTH = 16,
-    parameter int WIDTH = 64,
-    parameter bit TWO_PORT = 1'b0
+    parameter int WIDTH = 64
 ) (
     input logic                     clk,
     input logic                     read_en,
@@ -77,23 +76,11 @@ module dfc_ram_checker #(
     end
   end
 
-  // Same-word read and write on two ports
-  if (TWO_PORT) begin : g_two_port_rules
-    no_read_write_collision :
-    assert property (@(posedge clk) started |-> !(read_en && write_en && read_addr == write_addr))
-    else begin
-      failures++;
-      dfc_check_pkg::count_failure();
-      $error("%m: read and write of address %0d in one cycle", read_addr);
-    end
-  end
-
 endmodule
 
 bind dfc_ram_sp dfc_ram_checker #(
-    .DEPTH   (DEPTH),
-    .WIDTH   (WIDTH),
-    .TWO_PORT(1'b0)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
 ) u_ram_checker (
     .clk       (clk),
     .read_en   (en && !we),
@@ -104,9 +91,8 @@ bind dfc_ram_sp dfc_ram_checker #(
 );
 
 bind dfc_ram_1r1w dfc_ram_checker #(
-    .DEPTH   (DEPTH),
-    .WIDTH   (WIDTH),
-    .TWO_PORT(1'b1)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
 ) u_ram_checker (
     .clk       (clk),
     .read_en   (ren),

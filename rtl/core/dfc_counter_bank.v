@@ -163,8 +163,8 @@ module dfc_counter_bank #(
     end
   end
 
-  // Skip the read when stage 4 writes the same word, because the RAM gives no
-  // defined value then. Stage 2 takes the value from stage 4 instead.
+  // Skip the read when stage 4 writes the same word, because the RAM would
+  // return the value before that write. Stage 2 takes the value from stage 4.
   assign read_enable = op_1_reg && !(op_4_reg && (index_4_reg == index_1_reg));
 
   dfc_ram_1r1w #(
@@ -172,6 +172,7 @@ module dfc_counter_bank #(
       .WIDTH(PAIR_W)
   ) u_ram (
       .clk  (clk),
+      .rst  (rst_written),
       .ren  (read_enable),
       .raddr(index_1_reg),
       .rdata(ram_rdata),

@@ -367,7 +367,7 @@ module dfc_meter #(
   end
 
   // Skip the state read when stage 7 writes the same meter, because the RAM
-  // gives no defined value then. The forwarding below covers it.
+  // would return the state before that write. The forwarding below covers it.
   assign state_ren = (in_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == in_meter))) ||
       (fix_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == fix_meter))) ||
       (read_valid && !(active[WRITE_STAGE] && (meter_reg[WRITE_STAGE] == cfg_meter)));
@@ -378,6 +378,7 @@ module dfc_meter #(
       .WIDTH(ST_W)
   ) u_state_ram (
       .clk  (clk),
+      .rst  (rst_flags),
       .ren  (state_ren),
       .raddr(op_meter),
       .rdata(state_rdata),

@@ -5,6 +5,7 @@ module dfc_ram_1r1w #(
     parameter WIDTH = 64
 ) (
     input  wire                     clk,
+    input  wire                     rst,
     input  wire                     ren,
     input  wire [$clog2(DEPTH)-1:0] raddr,
     output wire [        WIDTH-1:0] rdata,
@@ -15,15 +16,17 @@ module dfc_ram_1r1w #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam FLOP_MAX_BITS = 4096;
-  localparam MACRO_WORDS = 128;
-  localparam MACRO_ADDR_W = 7;
-  localparam MACRO_W = 64;
+  localparam MACRO_WORDS = 2048;
+  localparam MACRO_ADDR_W = 11;
+  localparam MACRO_W = 39;
+  localparam COPIES = 2;
 
   generate
     if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
+      // A read of the word written in the same cycle returns the old value
       always @(posedge clk) begin
         if (wen) begin
           mem_reg[waddr] <= wdata;
@@ -45,7 +48,13 @@ module dfc_ram_1r1w #(
       wire [       ROW_W-1:0] read_row;
       wire [       ROW_W-1:0] write_row;
       wire [       PAD_W-1:0] wdata_pad;
-      wire [  ROWS*PAD_W-1:0] read_bus;
+      wire [  COPIES*ROWS*PAD_W-1:0] read_bus;
+
+      // Copy that holds the latest write of each word
+      reg  [       DEPTH-1:0] live_reg;
+      wire                    read_copy;
+      wire                    write_copy;
+      reg                     read_copy_reg;
 
       // Split both addresses into macro row and word
       if (ADDR_W > MACRO_ADDR_W) begin : g_rows
@@ -72,42 +81,64 @@ module dfc_ram_1r1w #(
         assign wdata_pad = wdata;
       end
 
-      // Macro array
-      genvar r, c;
-      for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        wire row_ren = ren && (read_row == r);
-        wire row_wen = wen && (write_row == r);
+      // Read the live copy. A write beside a read takes the other copy, and a
+      // write alone takes copy 0.
+      assign read_copy  = live_reg[raddr];
+      assign write_copy = ren && !read_copy;
 
-        for (c = 0; c < COLS; c = c + 1) begin : g_col
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .ren_in   (row_ren),
-              .raddr_in (read_word),
-              .rdata_out(read_bus[(r*COLS+c)*MACRO_W+:MACRO_W]),
-              .wclk     (clk),
-              .wen_in   (row_wen),
-              .waddr_in (write_word),
-              .wdata_in (wdata_pad[c*MACRO_W+:MACRO_W]),
-              .wmask_in ({MACRO_W{1'b1}})
-          );
+      // Move the word's live bit to the copy written. The reset points every
+      // word at copy 0, so what was written before it is lost.
+      always @(posedge clk) begin
+        if (rst) begin
+          live_reg <= {DEPTH{1'b0}};
+        end else if (wen) begin
+          live_reg[waddr] <= write_copy;
         end
       end
 
-      // Select the row that was read
+      // Macro array, one set of rows per copy
+      genvar k, r, c;
+      for (k = 0; k < COPIES; k = k + 1) begin : g_copy
+        wire copy_read = ren && (read_copy == k);
+        wire copy_write = wen && (write_copy == k);
+        wire [MACRO_ADDR_W-1:0] copy_word = copy_write ? write_word : read_word;
+
+        for (r = 0; r < ROWS; r = r + 1) begin : g_row
+          wire row_ce = (copy_write && (write_row == r)) || (copy_read && (read_row == r));
+
+          for (c = 0; c < COLS; c = c + 1) begin : g_col
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_ce),
+                .we_in  (copy_write),
+                .addr_in(copy_word),
+                .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
+                .rd_out (read_bus[((k*ROWS+r)*COLS+c)*MACRO_W+:MACRO_W])
+            );
+          end
+        end
+      end
+
+      // Steer read data from the copy and row that were read. No reset: the
+      // selects only steer read data, which is undefined until the first read.
+      always @(posedge clk) begin
+        if (ren) begin
+          read_copy_reg <= read_copy;
+        end
+      end
+
       if (ROWS > 1) begin : g_row_mux
-        // No reset: the select only steers read data, which is undefined
-        // until the first read anyway.
-        reg [ROW_W-1:0] row_sel_reg;
+        reg [ROW_W-1:0] read_row_reg;
 
         always @(posedge clk) begin
           if (ren) begin
-            row_sel_reg <= read_row;
+            read_row_reg <= read_row;
           end
         end
 
-        assign rdata = read_bus[row_sel_reg*PAD_W+:WIDTH];
+        assign rdata = read_bus[(read_copy_reg*ROWS+read_row_reg)*PAD_W+:WIDTH];
       end else begin : g_one_row
-        assign rdata = read_bus[WIDTH-1:0];
+        assign rdata = read_bus[read_copy_reg*PAD_W+:WIDTH];
       end
 
     end

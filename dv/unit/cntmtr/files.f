@@ -12,7 +12,7 @@ rtl/core/dfc_len_fix.v
 rtl/core/dfc_cntmtr.v
 dv/models/fakeram7_256x256.v
 dv/models/fakeram7_256x32.v
-dv/models/fakeregfile_128x64.v
+dv/models/fakeram7_2048x39.v
 dv/checkers/pkg/dfc_check_pkg.sv
 dv/checkers/dfc_ram_checker.sv
 dv/checkers/dfc_cntmtr_checker.sv
