@@ -12,7 +12,7 @@ foreach {corner kind} {slow SS fast FF} {
   foreach group {SIMPLE AO OA INVBUF SEQ} {
     read_liberty -corner $corner [lindex [lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_${kind}_nldm_*.lib*]] 0]
   }
-  foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
+  foreach macro {fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39} {
     read_liberty -corner $corner $lib_dir/$macro.lib
   }
 }

@@ -11,7 +11,7 @@ import time
 
 from synth_block import STEP_WALL, load_blocks, log, post_order, run_tool
 
-MACROS = ("fakeram7_256x256", "fakeram7_256x32", "fakeregfile_128x64")
+MACROS = ("fakeram7_256x256", "fakeram7_256x32", "fakeram7_2048x39")
 
 
 def main():

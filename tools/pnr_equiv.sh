@@ -27,7 +27,7 @@ for group in SIMPLE AO OA INVBUF SEQ; do
   lib=$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | sort | head -n 1)
   libs="$libs'$lib', "
 done
-for macro in fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64; do
+for macro in fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39; do
   libs="$libs'$lib_dir/$macro.lib', "
 done
 

@@ -14,7 +14,7 @@ define_corners slow fast
 # Read the technology, the cells, the macros and the block abstracts
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
+foreach macro {fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39} {
   read_lef $platform/lef/$macro.lef
 }
 foreach lef $model_lefs {
@@ -27,7 +27,7 @@ foreach {corner kind} {slow SS fast FF} {
   foreach group {SIMPLE AO OA INVBUF SEQ} {
     read_liberty -corner $corner [lindex [lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_${kind}_nldm_*.lib*]] 0]
   }
-  foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
+  foreach macro {fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39} {
     read_liberty -corner $corner $lib_dir/$macro.lib
   }
 }

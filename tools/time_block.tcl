@@ -7,7 +7,7 @@ set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach group {SIMPLE AO OA INVBUF SEQ} {
   read_liberty [lindex [lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]] 0]
 }
-foreach macro {fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64} {
+foreach macro {fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39} {
   read_liberty $lib_dir/$macro.lib
 }
 foreach model $models {
