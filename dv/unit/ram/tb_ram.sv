@@ -149,7 +149,10 @@ module tb_ram_1r1w_port #(
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
+  localparam int MACRO_DEPTH = 2048;
+  localparam int TARGETS = 6;
 
+  logic              rst;
   logic              ren;
   logic [ADDR_W-1:0] raddr;
   logic [ WIDTH-1:0] rdata;
@@ -162,6 +165,7 @@ module tb_ram_1r1w_port #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk  (clk),
+      .rst  (rst),
       .ren  (ren),
       .raddr(raddr),
       .rdata(rdata),
@@ -172,11 +176,15 @@ module tb_ram_1r1w_port #(
 
   assign checker_failures = u_dut.u_ram_checker.failures;
 
+  // Ideal memory, and the words written since the last reset
   logic [WIDTH-1:0] model[DEPTH];
   bit known[DEPTH];
   logic [WIDTH-1:0] last_rdata;
-  int recent[8];
+  int recent[16];
   int cycle;
+  int phase_reads;
+  int phase_collisions;
+  int phase_unknown;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -186,81 +194,218 @@ module tb_ram_1r1w_port #(
     return word;
   endfunction
 
+  // Pick recent words, words one address bit away from them, both ends and the macro row boundary
   function automatic int random_addr();
-    int pick = $urandom_range(5);
-    case (pick)
-      0: return recent[$urandom_range(7)];
-      1: return $urandom_range(1) ? 0 : DEPTH - 1;
-      2: return ($urandom_range(1) ? 127 : 128) % DEPTH;
+    int near;
+    case ($urandom_range(7))
+      0, 1: return recent[$urandom_range(15)];
+      2: begin
+        near = recent[$urandom_range(15)] ^ (1 << $urandom_range(ADDR_W - 1));
+        return near < DEPTH ? near : DEPTH - 1;
+      end
+      3: return $urandom_range(1) ? $urandom_range(1) : DEPTH - 1 - $urandom_range(1);
+      4: begin
+        if (DEPTH > MACRO_DEPTH) return MACRO_DEPTH - 2 + $urandom_range(3);
+        return $urandom_range(DEPTH - 1);
+      end
       default: return $urandom_range(DEPTH - 1);
     endcase
   endfunction
 
-  // Drive one cycle and check what the wrapper gives back
-  task automatic step(input bit do_read, input int read_addr, input bit do_write,
-                      input int write_addr, input logic [WIDTH-1:0] d);
+  // Pick any word but the given one
+  function automatic int other_addr(input int a);
+    return (a + 1 + $urandom_range(DEPTH - 2)) % DEPTH;
+  endfunction
+
+  // Words each directed case starts from: both ends, the macro row boundary and two at random
+  function automatic int target(input int i);
+    case (i)
+      0: return 0;
+      1: return DEPTH - 1;
+      2: return DEPTH > MACRO_DEPTH ? MACRO_DEPTH - 1 : DEPTH / 2;
+      3: return DEPTH > MACRO_DEPTH ? MACRO_DEPTH : DEPTH / 2 - 1;
+      default: return $urandom_range(DEPTH - 1);
+    endcase
+  endfunction
+
+  // Drive one cycle, check the read against the model, then apply the write
+  task automatic drive(input bit do_reset, input bit do_read, input int read_addr,
+                       input bit do_write, input int write_addr);
+    logic [WIDTH-1:0] data = random_word();
+    rst   = do_reset;
     ren   = do_read;
     raddr = ADDR_W'(read_addr);
     wen   = do_write;
     waddr = ADDR_W'(write_addr);
-    wdata = d;
+    wdata = data;
     @(negedge clk);
     cycle++;
 
-    if (do_read) begin
-      if (known[read_addr] && rdata !== model[read_addr]) begin
-        $error("%s: cycle %0d read of address %0d gave %h, expected %h", NAME, cycle, read_addr,
-               rdata, model[read_addr]);
+    // Read data of a reset cycle is not defined, so neither a read in it nor the hold of read
+    // data across it is checked
+    if (do_read && (do_reset || !known[read_addr])) begin
+      phase_unknown++;
+    end else if (do_read) begin
+      if (rdata !== model[read_addr]) begin
+        $error("%s: cycle %0d read of address %0d gave %h, expected %h%s", NAME, cycle, read_addr,
+               rdata, model[read_addr], do_write && write_addr == read_addr ?
+               " from before the same-cycle write" : "");
         errors++;
       end
-      reads++;
-    end else if (rdata !== last_rdata) begin
-      $error("%s: cycle %0d read data changed without a read", NAME, cycle);
+      if (do_write && write_addr == read_addr) phase_collisions++;
+      phase_reads++;
+    end else if (!do_reset && rdata !== last_rdata) begin
+      $error("%s: cycle %0d read data changed from %h to %h without a read", NAME, cycle,
+             last_rdata, rdata);
       errors++;
     end
 
-    if (do_write) begin
-      model[write_addr] = d;
+    // A reset leaves every word undefined, including one written in the reset cycle
+    if (do_reset) begin
+      foreach (known[i]) known[i] = 1'b0;
+    end else if (do_write) begin
+      model[write_addr] = data;
       known[write_addr] = 1'b1;
-      recent[$urandom_range(7)] = write_addr;
+      recent[$urandom_range(15)] = write_addr;
     end
     last_rdata = rdata;
   endtask
 
+  task automatic step(input bit do_read, input int read_addr, input bit do_write,
+                      input int write_addr);
+    drive(1'b0, do_read, read_addr, do_write, write_addr);
+  endtask
+
+  task automatic random_cycle();
+    bit do_read = ($urandom_range(3) != 0);
+    bit do_write = ($urandom_range(3) != 0);
+    int read_addr = random_addr();
+    int write_addr = random_addr();
+    if ($urandom_range(5) == 0) write_addr = read_addr;
+    step(do_read, read_addr, do_write, write_addr);
+  endtask
+
+  // Report a phase, and fail one that checked no read
+  task automatic end_phase(input string phase);
+    if (phase_reads == 0) begin
+      $error("%s: %s checked no reads", NAME, phase);
+      errors++;
+    end
+    $display("%s: %s done, %0d reads checked, %0d colliding, %0d of unwritten words, %0d errors",
+             NAME, phase, phase_reads, phase_collisions, phase_unknown, errors);
+    reads += phase_reads;
+    phase_reads = 0;
+    phase_collisions = 0;
+    phase_unknown = 0;
+  endtask
+
   initial begin
-    int read_addr;
-    int write_addr;
-    bit do_read;
-    bit do_write;
-    done   = 1'b0;
-    errors = 0;
-    reads  = 0;
-    cycle  = 0;
-    ren    = 1'b0;
-    raddr  = '0;
-    wen    = 1'b0;
-    waddr  = '0;
-    wdata  = '0;
+    int word;
+    int length;
+    int written[4];
+    done             = 1'b0;
+    errors           = 0;
+    reads            = 0;
+    cycle            = 0;
+    phase_reads      = 0;
+    phase_collisions = 0;
+    phase_unknown    = 0;
+    rst              = 1'b0;
+    ren              = 1'b0;
+    raddr            = '0;
+    wen              = 1'b0;
+    waddr            = '0;
+    wdata            = '0;
     foreach (known[i]) known[i] = 1'b0;
     foreach (recent[i]) recent[i] = 0;
     @(negedge clk);
     last_rdata = rdata;
 
     // Write every word, then read each one while writing the next
-    for (int a = 0; a < DEPTH; a++) step(1'b0, 0, 1'b1, a, random_word());
-    for (int a = 0; a < DEPTH; a++) step(1'b1, a, 1'b1, (a + 1) % DEPTH, random_word());
-    $display("%s: sweep done, %0d reads, %0d errors", NAME, reads, errors);
+    for (int a = 0; a < DEPTH; a++) step(1'b0, 0, 1'b1, a);
+    for (int a = 0; a < DEPTH; a++) step(1'b1, a, 1'b1, (a + 1) % DEPTH);
+    end_phase("sweep");
 
-    // Random traffic on both ports, never on one word at once
-    for (int n = 0; n < RANDOM_CYCLES; n++) begin
-      do_read = ($urandom_range(3) != 0);
-      do_write = ($urandom_range(3) != 0);
-      read_addr = random_addr();
-      write_addr = random_addr();
-      if (do_read && do_write && read_addr == write_addr) write_addr = (write_addr + 1) % DEPTH;
-      step(do_read, read_addr, do_write, write_addr, random_word());
+    // Read and write one word in every cycle
+    for (int t = 0; t < TARGETS; t++) begin
+      word = target(t);
+      repeat (12) step(1'b1, word, 1'b1, word);
+      step(1'b1, word, 1'b0, 0);
     end
-    $display("%s: random done, %0d reads, %0d errors", NAME, reads, errors);
+    end_phase("same-word read and write");
+
+    // Write one word twice in a row, with and without reads of others
+    for (int t = 0; t < TARGETS; t++) begin
+      word = target(t);
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        step(pattern[0], other_addr(word), 1'b1, word);
+        step(pattern[1], other_addr(word), 1'b1, word);
+        step(1'b1, word, 1'b1, other_addr(word));
+      end
+      repeat (3) step(1'b1, other_addr(word), 1'b1, word);
+      step(1'b1, word, 1'b0, 0);
+    end
+    end_phase("back-to-back writes");
+
+    // Read a word one and two cycles after writing it
+    for (int t = 0; t < TARGETS; t++) begin
+      word = target(t);
+      for (int first = 0; first < 2; first++) begin
+        for (int middle = 0; middle < 3; middle++) begin
+          step(first[0], other_addr(word), 1'b1, word);
+          case (middle)
+            0: step(1'b1, word, 1'b1, other_addr(word));
+            1: step(1'b1, other_addr(word), 1'b1, other_addr(word));
+            default: step(1'b0, 0, 1'b0, 0);
+          endcase
+          step(1'b1, word, 1'($urandom_range(1)), other_addr(word));
+        end
+      end
+    end
+    end_phase("read after write");
+
+    // Write with no read, then read the words back
+    for (int t = 0; t < TARGETS; t++) begin
+      word = target(t);
+      step(1'b1, word, 1'b0, 0);
+      step(1'b0, 0, 1'b1, word);
+      step(1'b0, 0, 1'b1, word);
+      step(1'b0, 0, 1'b0, 0);
+      foreach (written[i]) begin
+        written[i] = random_addr();
+        step(1'b0, 0, 1'b1, written[i]);
+      end
+      step(1'b1, word, 1'b0, 0);
+      foreach (written[i]) step(1'b1, written[i], 1'b0, 0);
+    end
+    end_phase("write without read");
+
+    // Random traffic on both ports
+    for (int n = 0; n < RANDOM_CYCLES; n++) random_cycle();
+    end_phase("random");
+
+    // Reset in mid-traffic, then access words in the first cycle after it
+    for (int round = 0; round < 6; round++) begin
+      repeat (100) random_cycle();
+      length = round < 3 ? 1 : 2 + $urandom_range(1);
+      repeat (length) begin
+        drive(1'b1, 1'($urandom_range(1)), random_addr(), 1'($urandom_range(1)), random_addr());
+      end
+      word = random_addr();
+      case (round % 3)
+        0: begin
+          step(1'b1, word, 1'b1, word);
+          step(1'b1, word, 1'b1, other_addr(word));
+        end
+        1: step(1'b1, other_addr(word), 1'b1, word);
+        default: step(1'b0, 0, 1'b1, word);
+      endcase
+      step(1'b1, word, 1'b0, 0);
+    end
+    repeat (100) random_cycle();
+    end_phase("reset");
+
+    $display("%s: %0d cycles", NAME, cycle);
     done = 1'b1;
   end
 
@@ -269,7 +414,7 @@ endmodule
 module tb_ram;
 
   localparam int SP_PORTS = 9;
-  localparam int TP_PORTS = 6;
+  localparam int TP_PORTS = 7;
   localparam int WATCHDOG_CYCLES = 40000;
 
   logic clk;
@@ -450,6 +595,18 @@ module tb_ram;
       .errors(tp_errors[4]),
       .reads(tp_reads[4]),
       .checker_failures(tp_failures[4])
+  );
+
+  tb_ram_1r1w_port #(
+      .DEPTH(1024),
+      .WIDTH(176),
+      .NAME ("1r1w 1024x176 macros")
+  ) u_tp_1024x176 (
+      .clk(clk),
+      .done(tp_done[6]),
+      .errors(tp_errors[6]),
+      .reads(tp_reads[6]),
+      .checker_failures(tp_failures[6])
   );
 
   // Two-port, shallower than one macro
