@@ -42,6 +42,17 @@ module dfc_cntmtr #(
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((COUNTERS < 2) || (COUNTERS > 4096) ||
+        ((COUNTERS & (COUNTERS - 1)) != 0)) begin : g_bad_counters
+      dfc_bad_size_COUNTERS_not_power_of_two_from_2_to_4096 u_bad ();
+    end
+    if ((METERS < 2) || (METERS > 1024) || ((METERS & (METERS - 1)) != 0)) begin : g_bad_meters
+      dfc_bad_size_METERS_not_power_of_two_from_2_to_1024 u_bad ();
+    end
+  endgenerate
+
   localparam INDEX_W = $clog2(COUNTERS);
   localparam METER_W = $clog2(METERS);
   localparam BANK_W = `DFC_UPD_CNT_BANK_W;

@@ -40,6 +40,18 @@ module dfc_compress #(
     output wire [         127:0] vq_vis
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((LPM_ENTRIES < 4) || (LPM_ENTRIES > `DFC_LPM_ENTRIES) ||
+        ((LPM_ENTRIES & (LPM_ENTRIES - 1)) != 0)) begin : g_bad_lpm_entries
+      dfc_bad_size_LPM_ENTRIES_not_power_of_two_from_4_to_32 u_bad ();
+    end
+    if ((RNG_ENTRIES < 2) || (RNG_ENTRIES > `DFC_RNG_ENTRIES) ||
+        ((RNG_ENTRIES & (RNG_ENTRIES - 1)) != 0)) begin : g_bad_rng_entries
+      dfc_bad_size_RNG_ENTRIES_not_power_of_two_from_2_to_16 u_bad ();
+    end
+  endgenerate
+
   localparam LAT = `DFC_CMP_LAT;
   localparam HV_BYTES = `DFC_HV_BYTES;
   localparam LPM_TABLES = `DFC_LPM_TABLES;

@@ -33,6 +33,14 @@ module dfc_exact #(
     output wire [$clog2(`DFC_EX_STASH+1)-1:0] stash_count
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((EX_BUCKETS < 256) || (EX_BUCKETS > 1024) ||
+        ((EX_BUCKETS & (EX_BUCKETS - 1)) != 0)) begin : g_bad_ex_buckets
+      dfc_bad_size_EX_BUCKETS_not_power_of_two_from_256_to_1024 u_bad ();
+    end
+  endgenerate
+
   localparam INDEX_W = $clog2(EX_BUCKETS);
   localparam WAYS = `DFC_EX_WAYS;
   localparam WAY_W = $clog2(WAYS);

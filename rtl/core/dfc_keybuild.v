@@ -39,6 +39,14 @@ module dfc_keybuild #(
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((GROUPS < 2) || (GROUPS > `DFC_GROUPS) ||
+        ((GROUPS & (GROUPS - 1)) != 0)) begin : g_bad_groups
+      dfc_bad_size_GROUPS_not_power_of_two_from_2_to_16 u_bad ();
+    end
+  endgenerate
+
   localparam GROUP_W = `DFC_GROUP_W;
   localparam GROUP_SEL_W = $clog2(GROUPS);
   localparam PROF_W = `DFC_PROF_W;

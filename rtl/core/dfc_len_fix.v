@@ -39,6 +39,17 @@ module dfc_len_fix #(
     output wire [              `DFC_LEN_W:0] fix_delta
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((COUNTERS < 2) || (COUNTERS > 4096) ||
+        ((COUNTERS & (COUNTERS - 1)) != 0)) begin : g_bad_counters
+      dfc_bad_size_COUNTERS_not_power_of_two_from_2_to_4096 u_bad ();
+    end
+    if ((METERS < 2) || (METERS > 1024) || ((METERS & (METERS - 1)) != 0)) begin : g_bad_meters
+      dfc_bad_size_METERS_not_power_of_two_from_2_to_1024 u_bad ();
+    end
+  endgenerate
+
   localparam LEN_W = `DFC_LEN_W;
   localparam INDEX_W = $clog2(COUNTERS);
   localparam METER_W = $clog2(METERS);

@@ -36,6 +36,14 @@ module dfc_resolve #(
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((WC_RULES < 64) || (WC_RULES > 1024) ||
+        ((WC_RULES % `DFC_WC_SEG_RULES) != 0)) begin : g_bad_wc_rules
+      dfc_bad_size_WC_RULES_not_multiple_of_64_from_64_to_1024 u_bad ();
+    end
+  endgenerate
+
   localparam GROUPS = `DFC_GROUPS;
   localparam GROUP_W = `DFC_GROUP_W;
   localparam ACT_W = `DFC_ACT_W;

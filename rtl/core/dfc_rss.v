@@ -37,6 +37,14 @@ module dfc_rss #(
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((RSS_CONTEXTS < 2) || (RSS_CONTEXTS > 64) ||
+        ((RSS_CONTEXTS & (RSS_CONTEXTS - 1)) != 0)) begin : g_bad_rss_contexts
+      dfc_bad_size_RSS_CONTEXTS_not_power_of_two_from_2_to_64 u_bad ();
+    end
+  endgenerate
+
   // Pipeline cycles of the RAM reads and of the last register before the output
   localparam KEY_STAGE = 1;
   localparam TABLE_STAGE = 4;

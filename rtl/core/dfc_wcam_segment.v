@@ -18,6 +18,13 @@ module dfc_wcam_segment #(
     output wire [        $clog2(`DFC_WC_SEG_RULES)-1:0] seg_rule
 );
 
+  // Refuse unsupported table sizes
+  generate
+    if ((ROWS < 2) || (ROWS > `DFC_WC_ROWS) || ((ROWS & (ROWS - 1)) != 0)) begin : g_bad_rows
+      dfc_bad_size_ROWS_not_power_of_two_from_2_to_16 u_bad ();
+    end
+  endgenerate
+
   localparam RULES = `DFC_WC_SEG_RULES;
   localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
   localparam NIBBLE_W = `DFC_WC_KEY_W / `DFC_WC_STRIDES;
