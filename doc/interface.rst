@@ -45,7 +45,8 @@ Parameter          Default  Meaning
 ``TX_EX_BUCKETS``  512      buckets per exact table in the transmit instance, a power
                             of two and at least 256
 ``GROUPS``         16       group profiles per stage, a power of two and at least 2
-``WC_ROWS``        16       rows of each stride tile of a wildcard segment
+``WC_ROWS``        16       rows of each stride tile of a wildcard segment, a
+                            power of two and at least 2
 ``LPM_ENTRIES``    32       entries of each of the 12 prefix tables, a power of two
                             and at least 4
 ``RNG_ENTRIES``    16       entries of each of the 2 range tables, a power of two and
@@ -57,12 +58,16 @@ Parameter          Default  Meaning
 =================  =======  =========================================================
 
 No parameter may exceed its default, because the command and action fields
-are sized for the defaults. A command argument or action field that names an
-entry at or above its table's size is BAD_ARG, as the argument checks under
-`Commands`_ give for the defaults. Below the defaults, ``GROUPS`` and
-``WC_ROWS`` serve layout runs only. A group at or above ``GROUPS`` takes the
-profile of its number modulo ``GROUPS``, and below 16 rows nibble values
-share a row, so lookups no longer follow the rules.
+are sized for the defaults. A size outside these rules stops elaboration at
+an instance of a module that does not exist, whose name gives the parameter
+and its rule (for example
+``dfc_bad_size_LPM_ENTRIES_not_power_of_two_from_4_to_32``). A command
+argument or action field that names an entry at or above its table's size is
+BAD_ARG, as the argument checks under `Commands`_ give for the defaults.
+Below the defaults, ``GROUPS`` and ``WC_ROWS`` serve layout runs only. A
+group at or above ``GROUPS`` takes the profile of its number modulo
+``GROUPS``, and below 16 rows nibble values share a row, so lookups no longer
+follow the rules.
 
 Ports
 -----

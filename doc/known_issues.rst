@@ -220,12 +220,6 @@ Weaknesses
 * The driver model keeps a wildcard rule in its copy of the rule set even when
   the block refuses the command that writes it, so a test that let such a
   command be refused would expect hits on a rule that was never written.
-* The size parameters of ``dfc_top`` are not checked when the design is
-  read. A value outside the rules of the interface specification still
-  builds, and some misbehave: with ``LPM_ENTRIES`` 12 (a multiple of 4 but not
-  a power of two) the winner tree of a prefix table takes its leaves out of
-  order, so of two equal prefixes the higher entry can win, and ``COUNTERS``
-  or ``METERS`` of 1 give ports of width zero.
 * The longest proofs take 20 s to 35 s of processor time each
   (``dfc_meter``, ``dfc_ingress_epoch``, the ``select`` task of
   ``dfc_exact``). On the shared machine at a load average near 50, an earlier
