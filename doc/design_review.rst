@@ -10,7 +10,10 @@ S1 to S6 from a second one, rows T1 to T4 from the timing of the whole
 block and a review of the code, and rows P1 to P5 from the review of the
 floorplan changes (registered reset copies, the registered time bus and the
 registered segment boundary). Row P5 was found while the reset copies were
-being designed, and rows P6 to P12 by a second reading of the same plan. Where
+being designed, and rows P6 to P12 by a second reading of the same plan. Rows
+M1 and M2 came from the review of the two-port RAM built from two copies of
+single-port macros, which found the wrapper an exact 1R1W RAM that returns
+the old value on a same-cycle read and write. Where
 a row's fault was not in the design as built, its Fix column says why.
 
 .. list-table::
@@ -348,3 +351,25 @@ a row's fault was not in the design as built, its Fix column says why.
        with the instance.
      - Not tested, because a master that is reset with the instance sees no
        transaction in flight.
+   * - M1
+     - The live bits of the two-port RAM need a reset. If they left reset
+       later than the counter written flags or the meter enable flags, a
+       write between the two releases would set a flag while its live bit
+       is then reset to the other copy, and the next read would return a
+       stale word.
+     - medium
+     - The wrapper takes a reset input, driven by the reset copy of the
+       written and enable flags of its unit.
+     - The ``ram`` unit test (reset in mid-traffic at every size), the
+       ``dfc_ram_1r1w`` proof of ``make formal``, and the reset phases of
+       the ``cntmtr`` unit test and of the top-level reset tests.
+   * - M2
+     - Without a write mask no 128-bit counter pair can share a wider word,
+       so only ``fakeram7_2048x39`` keeps one instance under about a hundred
+       macros. That costs 74 macros and 0.248 mm2 per instance, about three
+       times the macro area of the 1R1W register files it replaces.
+     - low
+     - The shape and its area are stated in the microarchitecture and the
+       synthesis results.
+     - ``make synth`` (block area) and the ``cntmtr_rx`` and ``cntmtr_tx``
+       layout levels.

@@ -670,7 +670,8 @@ The two ports behave as follows, in both forms:
 * A write with no read changes no read data.
 
 ``rst`` of ``dfc_ram_1r1w`` sets every live bit to copy 0, so after a reset a
-word holds no defined value until it is written. The counter banks and the
+word holds no defined value until it is written, and a word written while
+``rst`` is asserted is undefined as well. The counter banks and the
 meter drive ``rst`` from the reset copy of their written and enable flags, so
 the live bits never leave reset after those flags, and every word that a
 flag marks as written was written after the reset. The flop form ignores

@@ -414,7 +414,7 @@ endmodule
 module tb_ram;
 
   localparam int SP_PORTS = 9;
-  localparam int TP_PORTS = 7;
+  localparam int TP_PORTS = 8;
   localparam int WATCHDOG_CYCLES = 40000;
 
   logic clk;
@@ -607,6 +607,19 @@ module tb_ram;
       .errors(tp_errors[6]),
       .reads(tp_reads[6]),
       .checker_failures(tp_failures[6])
+  );
+
+  // Two-port, exactly one macro deep
+  tb_ram_1r1w_port #(
+      .DEPTH(2048),
+      .WIDTH(40),
+      .NAME ("1r1w 2048x40 macros")
+  ) u_tp_2048x40 (
+      .clk(clk),
+      .done(tp_done[7]),
+      .errors(tp_errors[7]),
+      .reads(tp_reads[7]),
+      .checker_failures(tp_failures[7])
   );
 
   // Two-port, shallower than one macro
