@@ -38,11 +38,11 @@ elab:
 	    reads=$$((reads + 1)); log=$(ELAB_DIR)/$$(echo $$name | tr : .).log; \
 	    echo "elab: reading $$top $$parameters from $(TOP_F)" > $$log; \
 	    if $(SYNTH) lint --top $$top $(ELAB_FLAGS) $$parameters -f $(TOP_F) >> $$log 2>&1 && \
-	      ! grep -q '^\(Warning\|Error\)' $$log; then \
+	      ! grep -q '^\(Warning\|Error\|ERROR\)' $$log; then \
 	      echo "elab: $$name ok"; \
 	    else \
 	      echo "elab: $$name FAILED"; failed=$$((failed + 1)); \
-	      grep '^\(Warning\|Error\)' $$log | head -20 | sed 's/^/    /'; \
+	      grep '^\(Warning\|Error\|ERROR\)' $$log | head -20 | sed 's/^/    /'; \
 	    fi; \
 	  done; \
 	  echo "elab: $$reads reads, $$failed failed"; \
