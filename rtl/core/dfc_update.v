@@ -143,6 +143,8 @@ module dfc_update #(
   wire                       exact_done;
   wire [                7:0] exact_status;
   wire [               31:0] exact_info;
+  wire [  `DFC_EX_KEY_W-1:0] exact_key;
+  wire [     `DFC_ACT_W-1:0] exact_action;
 
   // Commit and completions
   wire                       commit_pending;
@@ -326,6 +328,13 @@ module dfc_update #(
       .req_done      (writer_done)
   );
 
+  // Key and action of an exact insert or delete
+  assign exact_key = {
+    small_ext[`DFC_CMD_EX_KEY_HIGH+:`DFC_CMD_EX_KEY_HIGH_W],
+    small_beat0[`DFC_CMD_EX_KEY_LOW+:`DFC_CMD_EX_KEY_LOW_W]
+  };
+  assign exact_action = small_ext[`DFC_CMD_EX_ACTION+:`DFC_CMD_EX_ACTION_W];
+
   dfc_update_exact #(
       .NUM_STAGES(NUM_STAGES)
   ) u_exact (
@@ -335,8 +344,8 @@ module dfc_update #(
       .start_delete(exact_delete),
       .start_move  (exact_move),
       .start_stage (exact_stage),
-      .key         ({small_ext[0+:`DFC_EX_KEY_W-192], small_beat0[64+:192]}),
-      .action      (small_ext[128+:`DFC_ACT_W]),
+      .key         (exact_key),
+      .action      (exact_action),
       .shadow_epoch(shadow_epoch),
       .done        (exact_done),
       .status      (exact_status),

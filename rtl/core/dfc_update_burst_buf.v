@@ -35,11 +35,11 @@ module dfc_update_burst_buf (
   // Store a rule or its action
   always @(posedge clk) begin
     if (store_value_en) begin
-      value_bits[store_entry*KEY_W+:KEY_W] <= store_data[0+:KEY_W];
-      mask_bits[store_entry*KEY_W+:KEY_W]  <= store_data[KEY_W+:KEY_W];
+      value_bits[store_entry*KEY_W+:KEY_W] <= store_data[`DFC_CMD_WC_VALUE+:KEY_W];
+      mask_bits[store_entry*KEY_W+:KEY_W]  <= store_data[`DFC_CMD_WC_MASK+:KEY_W];
     end
     if (store_action_en) begin
-      action_bits[store_entry*ACT_W+:ACT_W] <= store_data[0+:ACT_W];
+      action_bits[store_entry*ACT_W+:ACT_W] <= store_data[`DFC_CMD_WC_ACTION+:ACT_W];
     end
   end
 

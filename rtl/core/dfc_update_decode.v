@@ -59,6 +59,9 @@ module dfc_update_decode #(
   localparam [12:0] CONTEXT_LIMIT = RSS_CONTEXTS[12:0];
   localparam COUNTER_W = `DFC_UPD_CNT_INDEX_W;
 
+  // Index bits of an RSS entry inside its group of sixteen
+  localparam GROUP_ENTRY_W = `DFC_CMD_RSS_FIRST_ENTRY_W - `DFC_UPD_RSS_GROUP_W;
+
   // Field widths of the prefix tables
   localparam [7:0] WIDTH_ETYPE = 8'd16;
   localparam [7:0] WIDTH_PROTO = 8'd8;
@@ -81,14 +84,47 @@ module dfc_update_decode #(
   wire        beat_fire;
   wire        free_bank;
 
-  assign beat_opcode   = s_cmd_tdata[`DFC_CMD_OPCODE+:8];
-  assign beat_count    = s_cmd_tdata[`DFC_CMD_BEATS+:8];
-  assign beat_tag      = s_cmd_tdata[`DFC_CMD_TAG+:16];
-  assign beat_stage    = s_cmd_tdata[`DFC_CMD_STAGE+:2];
-  assign beat_segment  = s_cmd_tdata[68:64];
-  assign beat_offset   = s_cmd_tdata[77:72];
-  assign beat_rules    = s_cmd_tdata[86:80];
+  assign beat_opcode   = s_cmd_tdata[`DFC_CMD_OPCODE+:`DFC_CMD_OPCODE_W];
+  assign beat_count    = s_cmd_tdata[`DFC_CMD_BEATS+:`DFC_CMD_BEATS_W];
+  assign beat_tag      = s_cmd_tdata[`DFC_CMD_TAG+:`DFC_CMD_TAG_W];
+  assign beat_stage    = s_cmd_tdata[`DFC_CMD_STAGE+:`DFC_CMD_STAGE_W];
+  assign beat_segment  = s_cmd_tdata[`DFC_CMD_WC_SEGMENT+:`DFC_CMD_WC_SEGMENT_W];
+  assign beat_offset   = s_cmd_tdata[`DFC_CMD_WC_FIRST_RULE+:`DFC_CMD_WC_FIRST_RULE_W];
+  assign beat_rules    = s_cmd_tdata[`DFC_CMD_WC_N+:`DFC_CMD_WC_N_W];
   assign beat_is_burst = (beat_opcode == `DFC_OP_WC_BURST);
+
+  // Command arguments
+  wire [    `DFC_CMD_LPM_TABLE_W-1:0] beat_table;
+  wire [    `DFC_CMD_LPM_ENTRY_W-1:0] beat_lpm_entry;
+  wire [   `DFC_CMD_LPM_LENGTH_W-1:0] beat_length;
+  wire [    `DFC_CMD_LPM_CLASS_W-1:0] beat_lpm_class;
+  wire [    `DFC_CMD_RNG_ENTRY_W-1:0] beat_rng_entry;
+  wire [    `DFC_CMD_RNG_CLASS_W-1:0] beat_rng_class;
+  wire [      `DFC_CMD_RNG_LOW_W-1:0] beat_low;
+  wire [     `DFC_CMD_RNG_HIGH_W-1:0] beat_high;
+  wire [ `DFC_CMD_WC_RULE_MASK_W-1:0] beat_rule_mask;
+  wire [`DFC_CMD_WC_POSITION_A_W-1:0] beat_position_a;
+  wire [`DFC_CMD_WC_POSITION_B_W-1:0] beat_position_b;
+  wire [    `DFC_CMD_CNT_INDEX_W-1:0] beat_counter;
+  wire [    `DFC_CMD_MTR_METER_W-1:0] beat_meter;
+  wire [     `DFC_CMD_RSS_TYPE_W-1:0] beat_hash_type;
+  wire [  `DFC_CMD_RSS_CONTEXT_W-1:0] beat_context;
+
+  assign beat_table      = s_cmd_tdata[`DFC_CMD_LPM_TABLE+:`DFC_CMD_LPM_TABLE_W];
+  assign beat_lpm_entry  = s_cmd_tdata[`DFC_CMD_LPM_ENTRY+:`DFC_CMD_LPM_ENTRY_W];
+  assign beat_length     = s_cmd_tdata[`DFC_CMD_LPM_LENGTH+:`DFC_CMD_LPM_LENGTH_W];
+  assign beat_lpm_class  = s_cmd_tdata[`DFC_CMD_LPM_CLASS+:`DFC_CMD_LPM_CLASS_W];
+  assign beat_rng_entry  = s_cmd_tdata[`DFC_CMD_RNG_ENTRY+:`DFC_CMD_RNG_ENTRY_W];
+  assign beat_rng_class  = s_cmd_tdata[`DFC_CMD_RNG_CLASS+:`DFC_CMD_RNG_CLASS_W];
+  assign beat_low        = s_cmd_tdata[`DFC_CMD_RNG_LOW+:`DFC_CMD_RNG_LOW_W];
+  assign beat_high       = s_cmd_tdata[`DFC_CMD_RNG_HIGH+:`DFC_CMD_RNG_HIGH_W];
+  assign beat_rule_mask  = s_cmd_tdata[`DFC_CMD_WC_RULE_MASK+:`DFC_CMD_WC_RULE_MASK_W];
+  assign beat_position_a = s_cmd_tdata[`DFC_CMD_WC_POSITION_A+:`DFC_CMD_WC_POSITION_A_W];
+  assign beat_position_b = s_cmd_tdata[`DFC_CMD_WC_POSITION_B+:`DFC_CMD_WC_POSITION_B_W];
+  assign beat_counter    = s_cmd_tdata[`DFC_CMD_CNT_INDEX+:`DFC_CMD_CNT_INDEX_W];
+  assign beat_meter      = s_cmd_tdata[`DFC_CMD_MTR_METER+:`DFC_CMD_MTR_METER_W];
+  assign beat_hash_type  = s_cmd_tdata[`DFC_CMD_RSS_TYPE+:`DFC_CMD_RSS_TYPE_W];
+  assign beat_context    = s_cmd_tdata[`DFC_CMD_RSS_CONTEXT+:`DFC_CMD_RSS_CONTEXT_W];
 
   // Command in progress
   reg                     in_cmd_reg;
@@ -242,34 +278,33 @@ module dfc_update_decode #(
       end
       case (beat_opcode)
         `DFC_OP_DEFAULT: begin
-          if (action_bad(s_cmd_tdata[96+:`DFC_ACT_W], beat_stage)) begin
+          if (action_bad(s_cmd_tdata[`DFC_CMD_DEF_ACTION+:`DFC_CMD_DEF_ACTION_W], beat_stage)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_LPM_WRITE: begin
-          if ((s_cmd_tdata[67:64] >= `DFC_LPM_TABLES) || (s_cmd_tdata[87:80] > lpm_width(
-                  s_cmd_tdata[67:64]
+          if ((beat_table >= `DFC_LPM_TABLES) || (beat_length > lpm_width(
+                  beat_table
               )) || lpm_class_bad(
-                  s_cmd_tdata[67:64], s_cmd_tdata[95:88]
-              ) || ({1'b0, s_cmd_tdata[76:72]} >= LPM_LIMIT)) begin
+                  beat_table, beat_lpm_class
+              ) || ({1'b0, beat_lpm_entry} >= LPM_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_LPM_DELETE: begin
-          if ((s_cmd_tdata[67:64] >= `DFC_LPM_TABLES) ||
-              ({1'b0, s_cmd_tdata[76:72]} >= LPM_LIMIT)) begin
+          if ((beat_table >= `DFC_LPM_TABLES) || ({1'b0, beat_lpm_entry} >= LPM_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RNG_WRITE: begin
-          if ((s_cmd_tdata[111:96] > s_cmd_tdata[127:112]) || (s_cmd_tdata[87:80] == 8'd0) ||
-              ((s_cmd_tdata[87:80] >> `DFC_CLSW_RNG) != 8'd0) ||
-              ({1'b0, s_cmd_tdata[75:72]} >= RNG_LIMIT)) begin
+          if ((beat_low > beat_high) || (beat_rng_class == 8'd0) ||
+              ((beat_rng_class >> `DFC_CLSW_RNG) != 8'd0) ||
+              ({1'b0, beat_rng_entry} >= RNG_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RNG_DELETE: begin
-          if ({1'b0, s_cmd_tdata[75:72]} >= RNG_LIMIT) begin
+          if ({1'b0, beat_rng_entry} >= RNG_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
@@ -280,36 +315,36 @@ module dfc_update_decode #(
           end
         end
         `DFC_OP_WC_DELETE: begin
-          if (({1'b0, beat_segment} >= SEGMENT_LIMIT) || (s_cmd_tdata[191:128] == 64'd0)) begin
+          if (({1'b0, beat_segment} >= SEGMENT_LIMIT) || (beat_rule_mask == 64'd0)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_WC_SEGSWAP: begin
-          if (({1'b0, s_cmd_tdata[68:64]} >= SEGMENT_LIMIT) ||
-              ({1'b0, s_cmd_tdata[76:72]} >= SEGMENT_LIMIT)) begin
+          if (({1'b0, beat_position_a} >= SEGMENT_LIMIT) ||
+              ({1'b0, beat_position_b} >= SEGMENT_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_CNT_READ: begin
-          if ({1'b0, s_cmd_tdata[83:72]} >= COUNTER_LIMIT) begin
+          if ({1'b0, beat_counter} >= COUNTER_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_MTR_CONFIG, `DFC_OP_MTR_READ: begin
-          if ({1'b0, s_cmd_tdata[79:64]} >= METER_LIMIT) begin
+          if ({1'b0, beat_meter} >= METER_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RSS_KEY: begin
-          if ((s_cmd_tdata[79:76] != 4'd0) || ({7'd0, s_cmd_tdata[69:64]} >= CONTEXT_LIMIT)) begin
+          if (((beat_hash_type >> 4) != 8'd0) || ({7'd0, beat_context} >= CONTEXT_LIMIT)) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_RSS_TABLE: begin
-          if (s_cmd_tdata[75:72] != 4'd0) begin
+          if (s_cmd_tdata[`DFC_CMD_RSS_FIRST_ENTRY+:GROUP_ENTRY_W] != 4'd0) begin
             arg_bad = 1'b1;
           end
-          if ({7'd0, s_cmd_tdata[69:64]} >= CONTEXT_LIMIT) begin
+          if ({7'd0, beat_context} >= CONTEXT_LIMIT) begin
             arg_bad = 1'b1;
           end
         end
@@ -332,19 +367,22 @@ module dfc_update_decode #(
           end
         end
         `DFC_OP_EX_INSERT: begin
-          if ((beat_reg == 9'd1) && action_bad(s_cmd_tdata[128+:`DFC_ACT_W], cur_stage_reg)) begin
+          if ((beat_reg == 9'd1) && action_bad(
+                  s_cmd_tdata[`DFC_CMD_EX_ACTION+:`DFC_CMD_EX_ACTION_W], cur_stage_reg
+              )) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_MTR_CONFIG: begin
-          if ((beat_reg == 9'd1) && small_beat0_reg[82] &&
-              ((s_cmd_tdata[95:64] == 32'd0) || (s_cmd_tdata[127:96] == 32'd0))) begin
+          if ((beat_reg == 9'd1) && small_beat0_reg[`DFC_CMD_MTR_ENABLE] &&
+              ((s_cmd_tdata[`DFC_CMD_MTR_CBS+:`DFC_CMD_MTR_CBS_W] == 32'd0) ||
+               (s_cmd_tdata[`DFC_CMD_MTR_PBS+:`DFC_CMD_MTR_PBS_W] == 32'd0))) begin
             arg_bad = 1'b1;
           end
         end
         `DFC_OP_WC_BURST: begin
           if (!beat_reg[0] && (beat_reg < {1'b0, cur_expected_reg}) && action_bad(
-                  s_cmd_tdata[0+:`DFC_ACT_W], cur_stage_reg
+                  s_cmd_tdata[`DFC_CMD_WC_ACTION+:`DFC_CMD_WC_ACTION_W], cur_stage_reg
               )) begin
             arg_bad = 1'b1;
           end
@@ -425,7 +463,7 @@ module dfc_update_decode #(
   assign store_action_en = rule_beat && !beat_reg[0];
   assign store_bank = cur_bank_reg;
   assign store_pos = cur_pos_reg[5:0];
-  assign store_data = s_cmd_tdata[0+:2*`DFC_WC_KEY_W];
+  assign store_data = s_cmd_tdata[`DFC_CMD_WC_VALUE+:`DFC_CMD_WC_VALUE_W+`DFC_CMD_WC_MASK_W];
 
   // Rules covered by a burst
   reg [SEG_RULES-1:0] beat0_rule_mask;

@@ -81,6 +81,10 @@ module dfc_update_seq #(
   localparam DATA_W = CPL_ENTRY_W - `DFC_CPL_DATA;
   localparam CNT_W = `DFC_UPD_CNT_BYTES + 64;
   localparam TOKEN_W = `DFC_MTR_TOKEN_W;
+
+  // Index bits of an RSS entry inside its group of sixteen
+  localparam GROUP_ENTRY_W = `DFC_CMD_RSS_FIRST_ENTRY_W - `DFC_UPD_RSS_GROUP_W;
+
   localparam DRAIN_W = 8;
   localparam DRAIN_CYCLES = L - 1;
   localparam [DRAIN_W-1:0] DRAIN_START = DRAIN_CYCLES[DRAIN_W-1:0];
@@ -142,13 +146,13 @@ module dfc_update_seq #(
   wire [                4:0] arg_segment;
   wire [      SEG_RULES-1:0] arg_rule_mask;
 
-  assign arg_group = small_beat0[67:64];
-  assign arg_table = small_beat0[67:64];
-  assign arg_lpm_entry = small_beat0[76:72];
-  assign arg_field = small_beat0[64];
-  assign arg_rng_entry = small_beat0[75:72];
-  assign arg_segment = small_beat0[68:64];
-  assign arg_rule_mask = small_beat0[191:128];
+  assign arg_group = small_beat0[`DFC_CMD_GROUP+:`DFC_CMD_GROUP_W];
+  assign arg_table = small_beat0[`DFC_CMD_LPM_TABLE+:`DFC_CMD_LPM_TABLE_W];
+  assign arg_lpm_entry = small_beat0[`DFC_CMD_LPM_ENTRY+:`DFC_CMD_LPM_ENTRY_W];
+  assign arg_field = small_beat0[`DFC_CMD_RNG_FIELD];
+  assign arg_rng_entry = small_beat0[`DFC_CMD_RNG_ENTRY+:`DFC_CMD_RNG_ENTRY_W];
+  assign arg_segment = small_beat0[`DFC_CMD_WC_SEGMENT+:`DFC_CMD_WC_SEGMENT_W];
+  assign arg_rule_mask = small_beat0[`DFC_CMD_WC_RULE_MASK+:`DFC_CMD_WC_RULE_MASK_W];
 
   // Burst bank fields
   wire [          1:0] head_bank_stage;
@@ -315,7 +319,7 @@ module dfc_update_seq #(
                   `DFC_OP_EX_INSERT, `DFC_OP_EX_DELETE: state_reg <= S_EXACT;
                   `DFC_OP_COMMIT: begin
                     commit_valid_reg   <= 1'b1;
-                    commit_time_reg    <= small_beat0[64+:`DFC_TIME_W];
+                    commit_time_reg    <= small_beat0[`DFC_CMD_COMMIT_TIME+:`DFC_CMD_COMMIT_TIME_W];
                     commit_pending_reg <= 1'b1;
                     new_epoch_reg      <= !active_epoch;
                     state_reg          <= S_SWITCH;
@@ -527,13 +531,13 @@ module dfc_update_seq #(
           req_target = `DFC_TGT_KEYBUILD;
           req_op = `DFC_UOP_PROF_WRITE;
           req_addr[3:0] = arg_group;
-          req_data[0+:`DFC_PROF_W] = small_ext[0+:`DFC_PROF_W];
+          req_data[0+:`DFC_PROF_W] = small_ext[`DFC_CMD_PROF_BITS+:`DFC_PROF_W];
         end
         `DFC_OP_DEFAULT: begin
           req_target = `DFC_TGT_RESOLVE;
           req_op = `DFC_UOP_DEF_WRITE;
           req_addr[3:0] = arg_group;
-          req_data[0+:`DFC_ACT_W] = small_beat0[96+:`DFC_ACT_W];
+          req_data[0+:`DFC_ACT_W] = small_beat0[`DFC_CMD_DEF_ACTION+:`DFC_CMD_DEF_ACTION_W];
         end
         `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE: begin
           req_target = `DFC_TGT_COMPRESS;
@@ -542,9 +546,12 @@ module dfc_update_seq #(
           req_addr[`DFC_UPD_LPM_TABLE+:`DFC_UPD_LPM_TABLE_W] = arg_table;
           req_addr[`DFC_UPD_LPM_ENTRY+:`DFC_UPD_LPM_ENTRY_W] = arg_lpm_entry;
           req_vis_val = is_write ? shadow_onehot : 2'b00;
-          req_data[`DFC_UPD_LPM_VALUE+:`DFC_UPD_LPM_VALUE_W] = small_beat0[223:96];
-          req_data[`DFC_UPD_LPM_LENGTH+:`DFC_UPD_LPM_LENGTH_W] = small_beat0[87:80];
-          req_data[`DFC_UPD_LPM_CLASS+:`DFC_UPD_CLASS_W] = small_beat0[95:88];
+          req_data[`DFC_UPD_LPM_VALUE+:`DFC_UPD_LPM_VALUE_W] =
+              small_beat0[`DFC_CMD_LPM_VALUE+:`DFC_CMD_LPM_VALUE_W];
+          req_data[`DFC_UPD_LPM_LENGTH+:`DFC_UPD_LPM_LENGTH_W] =
+              small_beat0[`DFC_CMD_LPM_LENGTH+:`DFC_CMD_LPM_LENGTH_W];
+          req_data[`DFC_UPD_LPM_CLASS+:`DFC_UPD_CLASS_W] =
+              small_beat0[`DFC_CMD_LPM_CLASS+:`DFC_CMD_LPM_CLASS_W];
         end
         `DFC_OP_RNG_WRITE, `DFC_OP_RNG_DELETE: begin
           req_target = `DFC_TGT_COMPRESS;
@@ -553,9 +560,12 @@ module dfc_update_seq #(
           req_addr[`DFC_UPD_RNG_FIELD] = arg_field;
           req_addr[`DFC_UPD_RNG_ENTRY+:`DFC_UPD_RNG_ENTRY_W] = arg_rng_entry;
           req_vis_val = is_write ? shadow_onehot : 2'b00;
-          req_data[`DFC_UPD_RNG_LOW+:`DFC_UPD_RNG_BOUND_W] = small_beat0[111:96];
-          req_data[`DFC_UPD_RNG_HIGH+:`DFC_UPD_RNG_BOUND_W] = small_beat0[127:112];
-          req_data[`DFC_UPD_RNG_CLASS+:`DFC_UPD_CLASS_W] = small_beat0[87:80];
+          req_data[`DFC_UPD_RNG_LOW+:`DFC_UPD_RNG_BOUND_W] =
+              small_beat0[`DFC_CMD_RNG_LOW+:`DFC_CMD_RNG_LOW_W];
+          req_data[`DFC_UPD_RNG_HIGH+:`DFC_UPD_RNG_BOUND_W] =
+              small_beat0[`DFC_CMD_RNG_HIGH+:`DFC_CMD_RNG_HIGH_W];
+          req_data[`DFC_UPD_RNG_CLASS+:`DFC_UPD_CLASS_W] =
+              small_beat0[`DFC_CMD_RNG_CLASS+:`DFC_CMD_RNG_CLASS_W];
         end
         `DFC_OP_WC_DELETE: begin
           req_addr[8:4] = arg_segment;
@@ -567,9 +577,11 @@ module dfc_update_seq #(
           req_op = `DFC_UOP_CNT_READ;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[`DFC_UPD_CNT_BANK+:`DFC_UPD_CNT_BANK_W] = small_beat0[65:64];
-          req_addr[`DFC_UPD_CNT_INDEX+:`DFC_UPD_CNT_INDEX_W] = small_beat0[83:72];
-          req_data[`DFC_UPD_CNT_CLEAR] = small_beat0[88];
+          req_addr[`DFC_UPD_CNT_BANK+:`DFC_UPD_CNT_BANK_W] =
+              small_beat0[`DFC_CMD_CNT_BANK+:`DFC_CMD_CNT_BANK_W];
+          req_addr[`DFC_UPD_CNT_INDEX+:`DFC_UPD_CNT_INDEX_W] =
+              small_beat0[`DFC_CMD_CNT_INDEX+:`DFC_CMD_CNT_INDEX_W];
+          req_data[`DFC_UPD_CNT_CLEAR] = small_beat0[`DFC_CMD_CNT_CLEAR];
         end
         `DFC_OP_MTR_READ: begin
           req_target = `DFC_TGT_CNTMTR;
@@ -584,37 +596,48 @@ module dfc_update_seq #(
           req_op = `DFC_UOP_MTR_WRITE;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[`DFC_UPD_MTR_METER+:`DFC_UPD_MTR_METER_W] = small_beat0[73:64];
-          req_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W] = small_ext[31:0];
-          req_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W] = small_ext[63:32];
-          req_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W] = small_ext[95:64];
-          req_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W] = small_ext[127:96];
-          req_data[`DFC_UPD_MTR_AWARE] = small_beat0[80];
-          req_data[`DFC_UPD_MTR_DROP] = small_beat0[81];
-          req_data[`DFC_UPD_MTR_ENABLE] = small_beat0[82];
+          req_addr[`DFC_UPD_MTR_METER+:`DFC_UPD_MTR_METER_W] =
+              small_beat0[`DFC_CMD_MTR_METER+:`DFC_UPD_MTR_METER_W];
+          req_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W] =
+              small_ext[`DFC_CMD_MTR_CIR+:`DFC_CMD_MTR_CIR_W];
+          req_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W] =
+              small_ext[`DFC_CMD_MTR_PIR+:`DFC_CMD_MTR_PIR_W];
+          req_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W] =
+              small_ext[`DFC_CMD_MTR_CBS+:`DFC_CMD_MTR_CBS_W];
+          req_data[`DFC_UPD_MTR_PBS+:`DFC_MTR_BURST_W] =
+              small_ext[`DFC_CMD_MTR_PBS+:`DFC_CMD_MTR_PBS_W];
+          req_data[`DFC_UPD_MTR_AWARE] = small_beat0[`DFC_CMD_MTR_AWARE];
+          req_data[`DFC_UPD_MTR_DROP] = small_beat0[`DFC_CMD_MTR_DROP];
+          req_data[`DFC_UPD_MTR_ENABLE] = small_beat0[`DFC_CMD_MTR_ENABLE];
         end
         `DFC_OP_RSS_KEY: begin
           req_target = `DFC_TGT_RSS;
           req_op = `DFC_UOP_RSS_KEY;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[`DFC_UPD_RSS_CONTEXT+:`DFC_UPD_RSS_CONTEXT_W] = small_beat0[69:64];
-          req_data[`DFC_UPD_RSS_KEY+:`DFC_UPD_RSS_KEY_W] = small_ext[319:0];
-          req_data[`DFC_UPD_RSS_TYPE+:`DFC_UPD_RSS_TYPE_W] = small_beat0[79:72];
+          req_addr[`DFC_UPD_RSS_CONTEXT+:`DFC_UPD_RSS_CONTEXT_W] =
+              small_beat0[`DFC_CMD_RSS_CONTEXT+:`DFC_CMD_RSS_CONTEXT_W];
+          req_data[`DFC_UPD_RSS_KEY+:`DFC_UPD_RSS_KEY_W] =
+              small_ext[`DFC_CMD_RSS_KEY+:`DFC_CMD_RSS_KEY_W];
+          req_data[`DFC_UPD_RSS_TYPE+:`DFC_UPD_RSS_TYPE_W] =
+              small_beat0[`DFC_CMD_RSS_TYPE+:`DFC_CMD_RSS_TYPE_W];
         end
         `DFC_OP_RSS_TABLE: begin
           req_target = `DFC_TGT_RSS;
           req_op = `DFC_UOP_RSS_TABLE;
           req_vis_we = 2'b00;
           req_vis_val = 2'b00;
-          req_addr[`DFC_UPD_RSS_CONTEXT+:`DFC_UPD_RSS_CONTEXT_W] = small_beat0[69:64];
-          req_addr[`DFC_UPD_RSS_GROUP+:`DFC_UPD_RSS_GROUP_W] = small_beat0[78:76];
-          req_data[`DFC_UPD_RSS_QUEUES+:`DFC_UPD_RSS_QUEUES_W] = small_ext[191:0];
+          req_addr[`DFC_UPD_RSS_CONTEXT+:`DFC_UPD_RSS_CONTEXT_W] =
+              small_beat0[`DFC_CMD_RSS_CONTEXT+:`DFC_CMD_RSS_CONTEXT_W];
+          req_addr[`DFC_UPD_RSS_GROUP+:`DFC_UPD_RSS_GROUP_W] =
+              small_beat0[`DFC_CMD_RSS_FIRST_ENTRY+GROUP_ENTRY_W+:`DFC_UPD_RSS_GROUP_W];
+          req_data[`DFC_UPD_RSS_QUEUES+:`DFC_UPD_RSS_QUEUES_W] =
+              small_ext[`DFC_CMD_RSS_QUEUES+:`DFC_CMD_RSS_QUEUES_W];
         end
         default: begin
           req_op = `DFC_UOP_WC_SEGSWAP;
-          req_addr[4:0] = small_beat0[68:64];
-          req_addr[9:5] = small_beat0[76:72];
+          req_addr[4:0] = small_beat0[`DFC_CMD_WC_POSITION_A+:`DFC_CMD_WC_POSITION_A_W];
+          req_addr[9:5] = small_beat0[`DFC_CMD_WC_POSITION_B+:`DFC_CMD_WC_POSITION_B_W];
         end
       endcase
     end

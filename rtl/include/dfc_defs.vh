@@ -314,10 +314,112 @@
 
 // Command header (low 64 bits of beat 0)
 `define DFC_CMD_OPCODE      0
+`define DFC_CMD_OPCODE_W    8
 `define DFC_CMD_BEATS       8
+`define DFC_CMD_BEATS_W     8
 `define DFC_CMD_TAG         16
+`define DFC_CMD_TAG_W       16
 `define DFC_CMD_STAGE       32
+`define DFC_CMD_STAGE_W     2
 `define DFC_CMD_ARGS        64
+
+// Command arguments, bits of beat 0 unless a later beat is named
+// PROFILE and DEFAULT
+`define DFC_CMD_GROUP       64
+`define DFC_CMD_GROUP_W     4
+// PROFILE, beats 1 to 3
+`define DFC_CMD_PROF_BITS   0
+`define DFC_CMD_PROF_BITS_W 768
+// DEFAULT
+`define DFC_CMD_DEF_ACTION  96
+`define DFC_CMD_DEF_ACTION_W 96
+// LPM_WRITE and LPM_DELETE
+`define DFC_CMD_LPM_TABLE   64
+`define DFC_CMD_LPM_TABLE_W 4
+`define DFC_CMD_LPM_ENTRY   72
+`define DFC_CMD_LPM_ENTRY_W 5
+`define DFC_CMD_LPM_LENGTH  80
+`define DFC_CMD_LPM_LENGTH_W 8
+`define DFC_CMD_LPM_CLASS   88
+`define DFC_CMD_LPM_CLASS_W 8
+`define DFC_CMD_LPM_VALUE   96
+`define DFC_CMD_LPM_VALUE_W 128
+// RNG_WRITE and RNG_DELETE
+`define DFC_CMD_RNG_FIELD   64
+`define DFC_CMD_RNG_ENTRY   72
+`define DFC_CMD_RNG_ENTRY_W 4
+`define DFC_CMD_RNG_CLASS   80
+`define DFC_CMD_RNG_CLASS_W 8
+`define DFC_CMD_RNG_LOW     96
+`define DFC_CMD_RNG_LOW_W   16
+`define DFC_CMD_RNG_HIGH    112
+`define DFC_CMD_RNG_HIGH_W  16
+// WC_BURST and WC_DELETE
+`define DFC_CMD_WC_SEGMENT  64
+`define DFC_CMD_WC_SEGMENT_W 5
+`define DFC_CMD_WC_FIRST_RULE 72
+`define DFC_CMD_WC_FIRST_RULE_W 6
+`define DFC_CMD_WC_N        80
+`define DFC_CMD_WC_N_W      7
+`define DFC_CMD_WC_RULE_MASK 128
+`define DFC_CMD_WC_RULE_MASK_W 64
+// WC_BURST rule beats: value and mask in beat 2i+1, action in beat 2i+2
+`define DFC_CMD_WC_VALUE    0
+`define DFC_CMD_WC_VALUE_W  96
+`define DFC_CMD_WC_MASK     96
+`define DFC_CMD_WC_MASK_W   96
+`define DFC_CMD_WC_ACTION   0
+`define DFC_CMD_WC_ACTION_W 96
+// WC_SEGSWAP
+`define DFC_CMD_WC_POSITION_A 64
+`define DFC_CMD_WC_POSITION_A_W 5
+`define DFC_CMD_WC_POSITION_B 72
+`define DFC_CMD_WC_POSITION_B_W 5
+// EX_INSERT and EX_DELETE: key bits 191:0 in beat 0, key bits 319:192 and
+// the action in beat 1
+`define DFC_CMD_EX_KEY_LOW  64
+`define DFC_CMD_EX_KEY_LOW_W 192
+`define DFC_CMD_EX_KEY_HIGH 0
+`define DFC_CMD_EX_KEY_HIGH_W 128
+`define DFC_CMD_EX_ACTION   128
+`define DFC_CMD_EX_ACTION_W 96
+// COMMIT
+`define DFC_CMD_COMMIT_TIME 64
+`define DFC_CMD_COMMIT_TIME_W 64
+// CNT_READ
+`define DFC_CMD_CNT_BANK    64
+`define DFC_CMD_CNT_BANK_W  2
+`define DFC_CMD_CNT_INDEX   72
+`define DFC_CMD_CNT_INDEX_W 12
+`define DFC_CMD_CNT_CLEAR   88
+// MTR_CONFIG and MTR_READ
+`define DFC_CMD_MTR_METER   64
+`define DFC_CMD_MTR_METER_W 16
+`define DFC_CMD_MTR_AWARE   80
+`define DFC_CMD_MTR_DROP    81
+`define DFC_CMD_MTR_ENABLE  82
+`define DFC_CMD_MTR_CONFIG  80
+// MTR_CONFIG, beat 1
+`define DFC_CMD_MTR_CIR     0
+`define DFC_CMD_MTR_CIR_W   32
+`define DFC_CMD_MTR_PIR     32
+`define DFC_CMD_MTR_PIR_W   32
+`define DFC_CMD_MTR_CBS     64
+`define DFC_CMD_MTR_CBS_W   32
+`define DFC_CMD_MTR_PBS     96
+`define DFC_CMD_MTR_PBS_W   32
+// RSS_KEY and RSS_TABLE
+`define DFC_CMD_RSS_CONTEXT 64
+`define DFC_CMD_RSS_CONTEXT_W 6
+`define DFC_CMD_RSS_TYPE    72
+`define DFC_CMD_RSS_TYPE_W  8
+`define DFC_CMD_RSS_FIRST_ENTRY 72
+`define DFC_CMD_RSS_FIRST_ENTRY_W 7
+// RSS_KEY beats 1 and 2, RSS_TABLE beat 1
+`define DFC_CMD_RSS_KEY     0
+`define DFC_CMD_RSS_KEY_W   320
+`define DFC_CMD_RSS_QUEUES  0
+`define DFC_CMD_RSS_QUEUES_W 192
 
 // Opcodes
 `define DFC_OP_NOP          8'h01
@@ -481,9 +583,7 @@
 `define DFC_MTR_RSP_TIME    248
 `define DFC_MTR_RSP_W       312
 
-// MTR_READ argument and completion layout (bits of the beat)
-`define DFC_CMD_MTR_METER   64
-`define DFC_CMD_MTR_CONFIG  80
+// MTR_READ completion layout (bits of the beat)
 `define DFC_CPL_MTR_ENABLE  32
 `define DFC_CPL_MTR_AWARE   33
 `define DFC_CPL_MTR_DROP    34
