@@ -650,7 +650,8 @@ RAM wrappers
 
 ``dfc_ram_sp`` (single port, ``DEPTH``, ``WIDTH``) and ``dfc_ram_1r1w`` (one
 read and one write port) read with a latency of one cycle: read data is valid
-in the cycle after ``ren`` and holds until the next read. Up to 4,096 bits
+in the cycle after ``ren``. The flop form and the project's macro models
+hold it until the next read, but no user relies on that. Up to 4,096 bits
 they are flops. Above that ``dfc_ram_sp`` tiles the ASAP7
 ``fakeram7_256x256`` and ``fakeram7_256x32`` macros, and ``dfc_ram_1r1w``
 tiles ``fakeram7_2048x39``. Every macro is single-port and has no write mask.
@@ -667,7 +668,8 @@ The two ports behave as follows, in both forms:
 * A read of the word written in the same cycle returns the value before the
   write. A read in the next cycle returns the new value.
 * Two writes to one word in consecutive cycles leave the second value.
-* A write with no read changes no read data.
+* A write with no read is kept like any other, and the next read of the
+  word returns it. In the macro form it goes to copy 0.
 
 ``rst`` of ``dfc_ram_1r1w`` sets every live bit to copy 0, so after a reset a
 word holds no defined value until it is written, and a word written while

@@ -26,7 +26,7 @@ module dfc_ram_1r1w #(
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
-      // A read of the word written in the same cycle returns the old value
+      // A read of the word written in the same cycle returns the old value.
       always @(posedge clk) begin
         if (wen) begin
           mem_reg[waddr] <= wdata;
@@ -50,7 +50,7 @@ module dfc_ram_1r1w #(
       wire [       PAD_W-1:0] wdata_pad;
       wire [  COPIES*ROWS*PAD_W-1:0] read_bus;
 
-      // Copy that holds the latest write of each word
+      // Live copy of each word
       reg  [       DEPTH-1:0] live_reg;
       wire                    read_copy;
       wire                    write_copy;
@@ -99,19 +99,19 @@ module dfc_ram_1r1w #(
       // Macro array, one set of rows per copy
       genvar k, r, c;
       for (k = 0; k < COPIES; k = k + 1) begin : g_copy
-        wire copy_read = ren && (read_copy == k);
-        wire copy_write = wen && (write_copy == k);
-        wire [MACRO_ADDR_W-1:0] copy_word = copy_write ? write_word : read_word;
+        wire copy_ren = ren && (read_copy == k);
+        wire copy_wen = wen && (write_copy == k);
+        wire [MACRO_ADDR_W-1:0] copy_addr = copy_wen ? write_word : read_word;
 
         for (r = 0; r < ROWS; r = r + 1) begin : g_row
-          wire row_ce = (copy_write && (write_row == r)) || (copy_read && (read_row == r));
+          wire row_ce = (copy_wen && (write_row == r)) || (copy_ren && (read_row == r));
 
           for (c = 0; c < COLS; c = c + 1) begin : g_col
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (row_ce),
-                .we_in  (copy_write),
-                .addr_in(copy_word),
+                .we_in  (copy_wen),
+                .addr_in(copy_addr),
                 .wd_in  (wdata_pad[c*MACRO_W+:MACRO_W]),
                 .rd_out (read_bus[((k*ROWS+r)*COLS+c)*MACRO_W+:MACRO_W])
             );
@@ -119,8 +119,8 @@ module dfc_ram_1r1w #(
         end
       end
 
-      // Steer read data from the copy and row that were read. No reset: the
-      // selects only steer read data, which is undefined until the first read.
+      // Steer read data from the copy and row that were read. The selects have
+      // no reset, because read data is undefined until the first read.
       always @(posedge clk) begin
         if (ren) begin
           read_copy_reg <= read_copy;
