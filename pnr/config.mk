@@ -31,11 +31,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = $(DFC_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 
-# Repair hold to 20 ps beyond the hold time. Repair works on estimated wires,
-# and after detailed routing an input port of resolve_rx was left 6.2 ps short.
-# The repair after the clock tree runs in post_cts.tcl, once the unit ports
-# have the clock latency of the tree.
-export HOLD_SLACK_MARGIN = 20
+# Repair hold to 40 ps beyond the hold time. Repair works on estimated wires,
+# and after detailed routing an input port of resolve_rx was left 6.2 ps short
+# with 20 ps, and a write data pin of a counter macro in cntmtr_tx 3.4 ps
+# short. The repair after the clock tree runs in post_cts.tcl, once the unit
+# ports have the clock latency of the tree.
+export HOLD_SLACK_MARGIN = 40
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(DFC_PNR_DIR)/post_cts.tcl
 
