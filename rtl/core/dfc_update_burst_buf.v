@@ -8,7 +8,10 @@ module dfc_update_burst_buf (
     input  wire                         store_action_en,
     input  wire                         store_bank,
     input  wire [                  5:0] store_pos,
-    input  wire [  2*`DFC_WC_KEY_W-1:0] store_data,
+    // Only the value, mask and action fields of a rule beat are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       `DFC_CMD_W-1:0] store_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                         read_bank,
     input  wire [                  3:0] read_row,
     input  wire [                  3:0] read_group,
@@ -35,11 +38,11 @@ module dfc_update_burst_buf (
   // Store a rule or its action
   always @(posedge clk) begin
     if (store_value_en) begin
-      value_bits[store_entry*KEY_W+:KEY_W] <= store_data[`DFC_CMD_WC_VALUE+:KEY_W];
-      mask_bits[store_entry*KEY_W+:KEY_W]  <= store_data[`DFC_CMD_WC_MASK+:KEY_W];
+      value_bits[store_entry*KEY_W+:KEY_W] <= store_data[`DFC_CMD_WC_VALUE+:`DFC_CMD_WC_VALUE_W];
+      mask_bits[store_entry*KEY_W+:KEY_W]  <= store_data[`DFC_CMD_WC_MASK+:`DFC_CMD_WC_MASK_W];
     end
     if (store_action_en) begin
-      action_bits[store_entry*ACT_W+:ACT_W] <= store_data[`DFC_CMD_WC_ACTION+:ACT_W];
+      action_bits[store_entry*ACT_W+:ACT_W] <= store_data[`DFC_CMD_WC_ACTION+:`DFC_CMD_WC_ACTION_W];
     end
   end
 

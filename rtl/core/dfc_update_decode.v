@@ -12,35 +12,35 @@ module dfc_update_decode #(
     parameter METERS       = 1024,
     parameter RSS_CONTEXTS = 64
 ) (
-    input  wire                           clk,
-    input  wire                           rst,
-    input  wire                           s_cmd_tvalid,
-    output wire                           s_cmd_tready,
-    input  wire [         `DFC_CMD_W-1:0] s_cmd_tdata,
-    input  wire                           s_cmd_tlast,
-    output wire                           head_valid,
-    output wire                           head_burst,
-    output wire                           head_bank,
-    output wire                           next_valid,
-    output wire                           next_burst,
-    output wire                           next_bank,
-    input  wire                           head_pop,
-    output wire [                    7:0] small_opcode,
-    output wire [                    7:0] small_status,
-    output wire [                   15:0] small_tag,
-    output wire [                    1:0] small_stage,
-    output wire [         `DFC_CMD_W-1:0] small_beat0,
-    output wire [       3*`DFC_CMD_W-1:0] small_ext,
-    output wire [               2*16-1:0] bank_tag,
-    output wire [                2*8-1:0] bank_status,
-    output wire [                2*2-1:0] bank_stage,
-    output wire [                2*5-1:0] bank_segment,
-    output wire [2*`DFC_WC_SEG_RULES-1:0] bank_rules,
-    output wire                           store_value_en,
-    output wire                           store_action_en,
-    output wire                           store_bank,
-    output wire [                    5:0] store_pos,
-    output wire [    2*`DFC_WC_KEY_W-1:0] store_data
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire                               s_cmd_tvalid,
+    output wire                               s_cmd_tready,
+    input  wire [             `DFC_CMD_W-1:0] s_cmd_tdata,
+    input  wire                               s_cmd_tlast,
+    output wire                               head_valid,
+    output wire                               head_burst,
+    output wire                               head_bank,
+    output wire                               next_valid,
+    output wire                               next_burst,
+    output wire                               next_bank,
+    input  wire                               head_pop,
+    output wire [      `DFC_CMD_OPCODE_W-1:0] small_opcode,
+    output wire [                        7:0] small_status,
+    output wire [         `DFC_CMD_TAG_W-1:0] small_tag,
+    output wire [       `DFC_CMD_STAGE_W-1:0] small_stage,
+    output wire [             `DFC_CMD_W-1:0] small_beat0,
+    output wire [           3*`DFC_CMD_W-1:0] small_ext,
+    output wire [       2*`DFC_CMD_TAG_W-1:0] bank_tag,
+    output wire [                    2*8-1:0] bank_status,
+    output wire [     2*`DFC_CMD_STAGE_W-1:0] bank_stage,
+    output wire [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment,
+    output wire [    2*`DFC_WC_SEG_RULES-1:0] bank_rules,
+    output wire                               store_value_en,
+    output wire                               store_action_en,
+    output wire                               store_bank,
+    output wire [                        5:0] store_pos,
+    output wire [             `DFC_CMD_W-1:0] store_data
 );
 
   localparam DIR_RECEIVE = 0;
@@ -48,7 +48,7 @@ module dfc_update_decode #(
   localparam SEGMENTS = WC_RULES / SEG_RULES + `DFC_WC_SPARE_SEGS;
   localparam [2:0] STAGE_LIMIT = NUM_STAGES[2:0];
   localparam [5:0] SEGMENT_LIMIT = SEGMENTS[5:0];
-  localparam PROFILE_BITS = 3 * `DFC_CMD_W;
+  localparam EXT_W = 3 * `DFC_CMD_W;
   localparam QUEUE_DEPTH = 4;
 
   // Table sizes, one bit wider than the fields that index them
@@ -72,17 +72,17 @@ module dfc_update_decode #(
   localparam [7:0] WIDTH_TUN_DST = 8'd128;
 
   // Command header fields
-  wire [ 7:0] beat_opcode;
-  wire [ 7:0] beat_count;
-  wire [15:0] beat_tag;
-  wire [ 1:0] beat_stage;
-  wire [ 4:0] beat_segment;
-  wire [ 5:0] beat_offset;
-  wire [ 6:0] beat_rules;
-  wire        beat_is_burst;
-  wire        start_ok;
-  wire        beat_fire;
-  wire        free_bank;
+  wire [       `DFC_CMD_OPCODE_W-1:0] beat_opcode;
+  wire [        `DFC_CMD_BEATS_W-1:0] beat_count;
+  wire [          `DFC_CMD_TAG_W-1:0] beat_tag;
+  wire [        `DFC_CMD_STAGE_W-1:0] beat_stage;
+  wire [   `DFC_CMD_WC_SEGMENT_W-1:0] beat_segment;
+  wire [`DFC_CMD_WC_FIRST_RULE_W-1:0] beat_offset;
+  wire [         `DFC_CMD_WC_N_W-1:0] beat_rules;
+  wire                                beat_is_burst;
+  wire                                start_ok;
+  wire                                beat_fire;
+  wire                                free_bank;
 
   assign beat_opcode   = s_cmd_tdata[`DFC_CMD_OPCODE+:`DFC_CMD_OPCODE_W];
   assign beat_count    = s_cmd_tdata[`DFC_CMD_BEATS+:`DFC_CMD_BEATS_W];
@@ -127,38 +127,38 @@ module dfc_update_decode #(
   assign beat_context    = s_cmd_tdata[`DFC_CMD_RSS_CONTEXT+:`DFC_CMD_RSS_CONTEXT_W];
 
   // Command in progress
-  reg                     in_cmd_reg;
-  reg [              8:0] beat_reg;
-  reg [              7:0] cur_opcode_reg;
-  reg [              1:0] cur_stage_reg;
-  reg [              7:0] cur_expected_reg;
-  reg                     cur_bad_opcode_reg;
-  reg                     cur_bad_count_reg;
-  reg                     cur_bad_arg_reg;
-  reg                     cur_burst_reg;
-  reg                     cur_bank_reg;
-  reg [              6:0] cur_pos_reg;
+  reg                               in_cmd_reg;
+  reg [                        8:0] beat_reg;
+  reg [      `DFC_CMD_OPCODE_W-1:0] cur_opcode_reg;
+  reg [       `DFC_CMD_STAGE_W-1:0] cur_stage_reg;
+  reg [                        7:0] cur_expected_reg;
+  reg                               cur_bad_opcode_reg;
+  reg                               cur_bad_count_reg;
+  reg                               cur_bad_arg_reg;
+  reg                               cur_burst_reg;
+  reg                               cur_bank_reg;
+  reg [                        6:0] cur_pos_reg;
 
   // Storage
-  reg                     small_busy_reg;
-  reg [              7:0] small_opcode_reg;
-  reg [              7:0] small_status_reg;
-  reg [             15:0] small_tag_reg;
-  reg [              1:0] small_stage_reg;
-  reg [   `DFC_CMD_W-1:0] small_beat0_reg;
-  reg [ PROFILE_BITS-1:0] small_ext_reg;
-  reg [              1:0] bank_busy_reg;
-  reg [         2*16-1:0] bank_tag_reg;
-  reg [          2*8-1:0] bank_status_reg;
-  reg [          2*2-1:0] bank_stage_reg;
-  reg [          2*5-1:0] bank_segment_reg;
-  reg [  2*SEG_RULES-1:0] bank_rules_reg;
+  reg                               small_busy_reg;
+  reg [      `DFC_CMD_OPCODE_W-1:0] small_opcode_reg;
+  reg [                        7:0] small_status_reg;
+  reg [         `DFC_CMD_TAG_W-1:0] small_tag_reg;
+  reg [       `DFC_CMD_STAGE_W-1:0] small_stage_reg;
+  reg [             `DFC_CMD_W-1:0] small_beat0_reg;
+  reg [                  EXT_W-1:0] small_ext_reg;
+  reg [                        1:0] bank_busy_reg;
+  reg [       2*`DFC_CMD_TAG_W-1:0] bank_tag_reg;
+  reg [                    2*8-1:0] bank_status_reg;
+  reg [     2*`DFC_CMD_STAGE_W-1:0] bank_stage_reg;
+  reg [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment_reg;
+  reg [            2*SEG_RULES-1:0] bank_rules_reg;
 
   // Order queue
-  reg [QUEUE_DEPTH*2-1:0] order_reg;
-  reg [              1:0] order_rd_reg;
-  reg [              1:0] order_wr_reg;
-  reg [              2:0] order_count_reg;
+  reg [          QUEUE_DEPTH*2-1:0] order_reg;
+  reg [                        1:0] order_rd_reg;
+  reg [                        1:0] order_wr_reg;
+  reg [                        2:0] order_count_reg;
 
   // Take beat 0 only when its storage is free. A burst needs a bank and any other command the
   // small buffer, so ready looks at the opcode of the waiting beat.
@@ -168,15 +168,15 @@ module dfc_update_decode #(
   assign beat_fire = s_cmd_tvalid && s_cmd_tready;
 
   // Per-beat view of the command
-  wire [7:0] op_now;
-  wire [8:0] index_now;
-  wire [7:0] expected_now;
-  wire       burst_now;
-  wire       bank_now;
-  reg  [7:0] beat0_expected;
-  reg        beat0_known;
-  reg        arg_bad;
-  reg  [7:0] status_now;
+  wire [`DFC_CMD_OPCODE_W-1:0] op_now;
+  wire [                  8:0] index_now;
+  wire [                  7:0] expected_now;
+  wire                         burst_now;
+  wire                         bank_now;
+  reg  [                  7:0] beat0_expected;
+  reg                          beat0_known;
+  reg                          arg_bad;
+  reg  [                  7:0] status_now;
 
   assign op_now = in_cmd_reg ? cur_opcode_reg : beat_opcode;
   assign index_now = in_cmd_reg ? beat_reg : 9'd0;
@@ -188,7 +188,7 @@ module dfc_update_decode #(
   /* verilator lint_off UNUSEDSIGNAL */
   function action_bad;
     input [`DFC_ACT_W-1:0] action;
-    input [1:0] stage;
+    input [`DFC_CMD_STAGE_W-1:0] stage;
     reg [1:0] jump_stage;
     reg [1:0] cnt_bank;
     reg [COUNTER_W-1:0] cnt_index;
@@ -263,11 +263,13 @@ module dfc_update_decode #(
   // Argument checks of this beat
   integer b;
   integer q;
+  integer position;
   integer beat_index;
   reg per_stage;
   always @* begin
     arg_bad = 1'b0;
     beat_index = {23'd0, beat_reg};
+    position = 0;
     per_stage = (op_now == `DFC_OP_PROFILE) || (op_now == `DFC_OP_DEFAULT) ||
         (op_now == `DFC_OP_WC_BURST) || (op_now == `DFC_OP_WC_DELETE) ||
         (op_now == `DFC_OP_WC_SEGSWAP) || (op_now == `DFC_OP_EX_INSERT) ||
@@ -354,14 +356,16 @@ module dfc_update_decode #(
     end else begin
       case (cur_opcode_reg)
         `DFC_OP_PROFILE: begin
-          for (b = 0; b < PROFILE_BITS / 8; b = b + 1) begin
-            if ((b < `DFC_EX_SEL_N) && ((b >> 5) + 1 == beat_index) &&
-                (s_cmd_tdata[8*(b&31)+:8] >= `DFC_KSP_BYTES)) begin
+          for (b = 0; b < `DFC_EX_SEL_N; b = b + 1) begin
+            position = `DFC_CMD_PROF_BITS + `DFC_PROF_BSEL + `DFC_EX_SEL_W * b;
+            if ((position / `DFC_CMD_W + 1 == beat_index) &&
+                (s_cmd_tdata[position%`DFC_CMD_W+:`DFC_EX_SEL_W] >= `DFC_KSP_BYTES)) begin
               arg_bad = 1'b1;
             end
           end
-          for (q = `DFC_PROF_W; q < PROFILE_BITS; q = q + 1) begin
-            if (((q >> 8) + 1 == beat_index) && s_cmd_tdata[q&255]) begin
+          for (q = `DFC_PROF_W; q < `DFC_CMD_PROF_BITS_W; q = q + 1) begin
+            position = `DFC_CMD_PROF_BITS + q;
+            if ((position / `DFC_CMD_W + 1 == beat_index) && s_cmd_tdata[position%`DFC_CMD_W]) begin
               arg_bad = 1'b1;
             end
           end
@@ -463,7 +467,7 @@ module dfc_update_decode #(
   assign store_action_en = rule_beat && !beat_reg[0];
   assign store_bank = cur_bank_reg;
   assign store_pos = cur_pos_reg[5:0];
-  assign store_data = s_cmd_tdata[`DFC_CMD_WC_VALUE+:`DFC_CMD_WC_VALUE_W+`DFC_CMD_WC_MASK_W];
+  assign store_data = s_cmd_tdata;
 
   // Rules covered by a burst
   reg [SEG_RULES-1:0] beat0_rule_mask;
@@ -499,9 +503,9 @@ module dfc_update_decode #(
   // Burst bank fields
   always @(posedge clk) begin
     if (beat_fire && burst_now && !in_cmd_reg) begin
-      bank_tag_reg[16*free_bank+:16] <= beat_tag;
-      bank_stage_reg[2*free_bank+:2] <= beat_stage;
-      bank_segment_reg[5*free_bank+:5] <= beat_segment;
+      bank_tag_reg[`DFC_CMD_TAG_W*free_bank+:`DFC_CMD_TAG_W] <= beat_tag;
+      bank_stage_reg[`DFC_CMD_STAGE_W*free_bank+:`DFC_CMD_STAGE_W] <= beat_stage;
+      bank_segment_reg[`DFC_CMD_WC_SEGMENT_W*free_bank+:`DFC_CMD_WC_SEGMENT_W] <= beat_segment;
       bank_rules_reg[SEG_RULES*free_bank+:SEG_RULES] <= beat0_rule_mask;
     end
   end

@@ -6,75 +6,75 @@ module dfc_update_seq #(
     parameter L           = 60,
     parameter CPL_ENTRY_W = `DFC_CPL_MTR_TIME + `DFC_TIME_W
 ) (
-    input  wire                           clk,
-    input  wire                           rst,
-    input  wire                           head_valid,
-    input  wire                           head_burst,
-    input  wire                           head_bank,
-    input  wire                           next_valid,
-    input  wire                           next_burst,
-    input  wire                           next_bank,
-    output wire                           head_pop,
-    input  wire [                    7:0] small_opcode,
-    input  wire [                    7:0] small_status,
-    input  wire [                   15:0] small_tag,
-    input  wire [                    1:0] small_stage,
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire                               head_valid,
+    input  wire                               head_burst,
+    input  wire                               head_bank,
+    input  wire                               next_valid,
+    input  wire                               next_burst,
+    input  wire                               next_bank,
+    output wire                               head_pop,
+    input  wire [      `DFC_CMD_OPCODE_W-1:0] small_opcode,
+    input  wire [                        7:0] small_status,
+    input  wire [         `DFC_CMD_TAG_W-1:0] small_tag,
+    input  wire [       `DFC_CMD_STAGE_W-1:0] small_stage,
     // Each opcode reads its own fields of the buffered beats
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         `DFC_CMD_W-1:0] small_beat0,
-    input  wire [       3*`DFC_CMD_W-1:0] small_ext,
+    input  wire [             `DFC_CMD_W-1:0] small_beat0,
+    input  wire [           3*`DFC_CMD_W-1:0] small_ext,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [               2*16-1:0] bank_tag,
-    input  wire [                2*8-1:0] bank_status,
-    input  wire [                2*2-1:0] bank_stage,
-    input  wire [                2*5-1:0] bank_segment,
-    input  wire [2*`DFC_WC_SEG_RULES-1:0] bank_rules,
-    output wire                           writer_start,
-    output wire                           writer_bank,
-    output wire [                    1:0] writer_stage,
-    output wire [                    4:0] writer_segment,
-    output wire [  `DFC_WC_SEG_RULES-1:0] writer_rules,
-    output wire                           writer_release,
-    input  wire                           writer_idle,
-    input  wire                           writer_finished,
-    input  wire                           writer_vis_set,
-    output wire                           exact_insert,
-    output wire                           exact_delete,
-    output wire                           exact_move,
-    output wire [                    1:0] exact_stage,
-    input  wire                           exact_done,
-    input  wire [                    7:0] exact_status,
-    input  wire [                   31:0] exact_info,
-    input  wire                           bus_fire,
-    output wire                           req_valid,
-    output reg  [         `DFC_TGT_W-1:0] req_target,
-    output reg  [                    1:0] req_stage,
-    output reg  [      `DFC_UPD_OP_W-1:0] req_op,
-    output reg  [    `DFC_UPD_ADDR_W-1:0] req_addr,
-    output reg  [                    1:0] req_vis_we,
-    output reg  [                    1:0] req_vis_val,
-    output reg  [    `DFC_UPD_MASK_W-1:0] req_mask,
-    output reg  [    `DFC_UPD_DATA_W-1:0] req_data,
-    input  wire                           req_done,
-    input  wire                           rsp_valid,
+    input  wire [       2*`DFC_CMD_TAG_W-1:0] bank_tag,
+    input  wire [                    2*8-1:0] bank_status,
+    input  wire [     2*`DFC_CMD_STAGE_W-1:0] bank_stage,
+    input  wire [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment,
+    input  wire [    2*`DFC_WC_SEG_RULES-1:0] bank_rules,
+    output wire                               writer_start,
+    output wire                               writer_bank,
+    output wire [                        1:0] writer_stage,
+    output wire [                        4:0] writer_segment,
+    output wire [      `DFC_WC_SEG_RULES-1:0] writer_rules,
+    output wire                               writer_release,
+    input  wire                               writer_idle,
+    input  wire                               writer_finished,
+    input  wire                               writer_vis_set,
+    output wire                               exact_insert,
+    output wire                               exact_delete,
+    output wire                               exact_move,
+    output wire [                        1:0] exact_stage,
+    input  wire                               exact_done,
+    input  wire [                        7:0] exact_status,
+    input  wire [                       31:0] exact_info,
+    input  wire                               bus_fire,
+    output wire                               req_valid,
+    output reg  [             `DFC_TGT_W-1:0] req_target,
+    output reg  [                        1:0] req_stage,
+    output reg  [          `DFC_UPD_OP_W-1:0] req_op,
+    output reg  [        `DFC_UPD_ADDR_W-1:0] req_addr,
+    output reg  [                        1:0] req_vis_we,
+    output reg  [                        1:0] req_vis_val,
+    output reg  [        `DFC_UPD_MASK_W-1:0] req_mask,
+    output reg  [        `DFC_UPD_DATA_W-1:0] req_data,
+    input  wire                               req_done,
+    input  wire                               rsp_valid,
     // The meter reply has a gap between its flags and its tokens
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `DFC_MTR_RSP_W-1:0] rsp_data,
+    input  wire [         `DFC_MTR_RSP_W-1:0] rsp_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [         `DFC_TGT_W-1:0] vq_target,
-    output wire [                    1:0] vq_stage,
-    output wire [    `DFC_UPD_ADDR_W-1:0] vq_addr,
-    input  wire [2*`DFC_WC_SEG_RULES-1:0] vq_vis,
-    output wire                           commit_valid,
-    output wire [        `DFC_TIME_W-1:0] commit_time,
-    input  wire                           commit_switch,
-    input  wire                           active_epoch,
-    output wire                           commit_pending,
-    output wire                           view_copy,
-    output wire                           view_copy_epoch,
-    input  wire                           cpl_full,
-    output wire                           cpl_push,
-    output wire [        CPL_ENTRY_W-1:0] cpl_entry
+    output wire [             `DFC_TGT_W-1:0] vq_target,
+    output wire [                        1:0] vq_stage,
+    output wire [        `DFC_UPD_ADDR_W-1:0] vq_addr,
+    input  wire [    2*`DFC_WC_SEG_RULES-1:0] vq_vis,
+    output wire                               commit_valid,
+    output wire [            `DFC_TIME_W-1:0] commit_time,
+    input  wire                               commit_switch,
+    input  wire                               active_epoch,
+    output wire                               commit_pending,
+    output wire                               view_copy,
+    output wire                               view_copy_epoch,
+    input  wire                               cpl_full,
+    output wire                               cpl_push,
+    output wire [            CPL_ENTRY_W-1:0] cpl_entry
 );
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
@@ -113,38 +113,38 @@ module dfc_update_seq #(
   localparam [1:0] E_QUERY = 2'd1;
   localparam [1:0] E_CHECK = 2'd2;
 
-  reg  [                3:0] state_reg;
-  reg  [                1:0] early_state_reg;
-  reg  [                7:0] opcode_reg;
-  reg  [               15:0] tag_reg;
-  reg  [                1:0] stage_reg;
-  reg  [                7:0] status_reg;
-  reg  [               31:0] info_reg;
-  reg  [         DATA_W-1:0] data_reg;
-  reg                        burst_reg;
-  reg                        bank_reg;
-  reg  [                2:0] settle_reg;
-  reg  [        DRAIN_W-1:0] drain_reg;
-  reg                        commit_valid_reg;
-  reg  [    `DFC_TIME_W-1:0] commit_time_reg;
-  reg                        commit_pending_reg;
-  reg                        new_epoch_reg;
-  reg                        view_copy_reg;
-  reg                        early_active_reg;
-  reg                        early_bank_reg;
-  reg                        early_tried_reg;
-  reg  [     `DFC_TGT_W-1:0] vq_target_reg;
-  reg  [                1:0] vq_stage_reg;
-  reg  [`DFC_UPD_ADDR_W-1:0] vq_addr_reg;
+  reg  [                        3:0] state_reg;
+  reg  [                        1:0] early_state_reg;
+  reg  [      `DFC_CMD_OPCODE_W-1:0] opcode_reg;
+  reg  [         `DFC_CMD_TAG_W-1:0] tag_reg;
+  reg  [       `DFC_CMD_STAGE_W-1:0] stage_reg;
+  reg  [                        7:0] status_reg;
+  reg  [                       31:0] info_reg;
+  reg  [                 DATA_W-1:0] data_reg;
+  reg                                burst_reg;
+  reg                                bank_reg;
+  reg  [                        2:0] settle_reg;
+  reg  [                DRAIN_W-1:0] drain_reg;
+  reg                                commit_valid_reg;
+  reg  [            `DFC_TIME_W-1:0] commit_time_reg;
+  reg                                commit_pending_reg;
+  reg                                new_epoch_reg;
+  reg                                view_copy_reg;
+  reg                                early_active_reg;
+  reg                                early_bank_reg;
+  reg                                early_tried_reg;
+  reg  [             `DFC_TGT_W-1:0] vq_target_reg;
+  reg  [                        1:0] vq_stage_reg;
+  reg  [        `DFC_UPD_ADDR_W-1:0] vq_addr_reg;
 
   // Command arguments
-  wire [                3:0] arg_group;
-  wire [                3:0] arg_table;
-  wire [                4:0] arg_lpm_entry;
-  wire                       arg_field;
-  wire [                3:0] arg_rng_entry;
-  wire [                4:0] arg_segment;
-  wire [      SEG_RULES-1:0] arg_rule_mask;
+  wire [       `DFC_CMD_GROUP_W-1:0] arg_group;
+  wire [   `DFC_CMD_LPM_TABLE_W-1:0] arg_table;
+  wire [   `DFC_CMD_LPM_ENTRY_W-1:0] arg_lpm_entry;
+  wire                               arg_field;
+  wire [   `DFC_CMD_RNG_ENTRY_W-1:0] arg_rng_entry;
+  wire [  `DFC_CMD_WC_SEGMENT_W-1:0] arg_segment;
+  wire [`DFC_CMD_WC_RULE_MASK_W-1:0] arg_rule_mask;
 
   assign arg_group = small_beat0[`DFC_CMD_GROUP+:`DFC_CMD_GROUP_W];
   assign arg_table = small_beat0[`DFC_CMD_LPM_TABLE+:`DFC_CMD_LPM_TABLE_W];
@@ -155,29 +155,29 @@ module dfc_update_seq #(
   assign arg_rule_mask = small_beat0[`DFC_CMD_WC_RULE_MASK+:`DFC_CMD_WC_RULE_MASK_W];
 
   // Burst bank fields
-  wire [          1:0] head_bank_stage;
-  wire [          4:0] head_bank_segment;
-  wire [SEG_RULES-1:0] head_bank_rules;
-  wire [          7:0] head_bank_status;
-  wire [          1:0] next_bank_stage;
-  wire [          4:0] next_bank_segment;
-  wire [SEG_RULES-1:0] next_bank_rules;
-  wire [          7:0] next_bank_status;
-  wire [SEG_RULES-1:0] run_rules;
-  wire [          4:0] run_segment;
-  wire [          1:0] run_stage;
+  wire [     `DFC_CMD_STAGE_W-1:0] head_bank_stage;
+  wire [`DFC_CMD_WC_SEGMENT_W-1:0] head_bank_segment;
+  wire [            SEG_RULES-1:0] head_bank_rules;
+  wire [                      7:0] head_bank_status;
+  wire [     `DFC_CMD_STAGE_W-1:0] next_bank_stage;
+  wire [`DFC_CMD_WC_SEGMENT_W-1:0] next_bank_segment;
+  wire [            SEG_RULES-1:0] next_bank_rules;
+  wire [                      7:0] next_bank_status;
+  wire [            SEG_RULES-1:0] run_rules;
+  wire [`DFC_CMD_WC_SEGMENT_W-1:0] run_segment;
+  wire [     `DFC_CMD_STAGE_W-1:0] run_stage;
 
-  assign head_bank_stage = bank_stage[2*head_bank+:2];
-  assign head_bank_segment = bank_segment[5*head_bank+:5];
+  assign head_bank_stage = bank_stage[`DFC_CMD_STAGE_W*head_bank+:`DFC_CMD_STAGE_W];
+  assign head_bank_segment = bank_segment[`DFC_CMD_WC_SEGMENT_W*head_bank+:`DFC_CMD_WC_SEGMENT_W];
   assign head_bank_rules = bank_rules[SEG_RULES*head_bank+:SEG_RULES];
   assign head_bank_status = bank_status[8*head_bank+:8];
-  assign next_bank_stage = bank_stage[2*next_bank+:2];
-  assign next_bank_segment = bank_segment[5*next_bank+:5];
+  assign next_bank_stage = bank_stage[`DFC_CMD_STAGE_W*next_bank+:`DFC_CMD_STAGE_W];
+  assign next_bank_segment = bank_segment[`DFC_CMD_WC_SEGMENT_W*next_bank+:`DFC_CMD_WC_SEGMENT_W];
   assign next_bank_rules = bank_rules[SEG_RULES*next_bank+:SEG_RULES];
   assign next_bank_status = bank_status[8*next_bank+:8];
   assign run_rules = bank_rules[SEG_RULES*bank_reg+:SEG_RULES];
-  assign run_segment = bank_segment[5*bank_reg+:5];
-  assign run_stage = bank_stage[2*bank_reg+:2];
+  assign run_segment = bank_segment[`DFC_CMD_WC_SEGMENT_W*bank_reg+:`DFC_CMD_WC_SEGMENT_W];
+  assign run_stage = bank_stage[`DFC_CMD_STAGE_W*bank_reg+:`DFC_CMD_STAGE_W];
 
   // Visibility bits from the query port
   reg [SEG_RULES-1:0] vis_epoch0;
@@ -291,7 +291,7 @@ module dfc_update_seq #(
             bank_reg  <= head_bank;
             if (head_burst) begin
               opcode_reg <= `DFC_OP_WC_BURST;
-              tag_reg    <= bank_tag[16*head_bank+:16];
+              tag_reg    <= bank_tag[`DFC_CMD_TAG_W*head_bank+:`DFC_CMD_TAG_W];
               stage_reg  <= head_bank_stage;
               status_reg <= head_bank_status;
               if (head_bank_status != `DFC_ST_OK) begin
