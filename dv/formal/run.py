@@ -33,16 +33,22 @@ def read_kind(path, task):
     """Proof kind and depth that apply to one task."""
     mode = "prove"
     depth = None
+    engine = ""
     for line in path.read_text().splitlines():
         line = line.split("#")[0].strip()
-        match = re.match(r"^(?:(\w+):\s*)?(mode|depth)\s+(\w+)$", line)
+        match = re.match(r"^(?:(\w+):\s*)?(mode|depth|abc|smtbmc)\s+(\w+)$", line)
         if not match or (match.group(1) and match.group(1) != task):
             continue
         if match.group(2) == "mode":
             mode = match.group(3)
-        else:
+        elif match.group(2) == "depth":
             depth = match.group(3)
-    kind = "induction" if mode == "prove" else "bounded"
+        else:
+            engine = match.group(3)
+    # PDR has no depth, and a cover task reaches its cover statements rather than proving
+    if mode == "prove" and engine == "pdr":
+        return "PDR, unbounded"
+    kind = {"prove": "induction", "cover": "cover"}.get(mode, "bounded")
     return f"{kind}, depth {depth}"
 
 
