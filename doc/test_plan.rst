@@ -544,6 +544,19 @@ it found. Packets, length fixes, configuration writes and reads come in
 separate cycles, as the slots give them, and none comes while the reset copies
 are high.
 
+The two-port RAM is proved at 8 words, in the macro form at 520 bits (14
+macro columns) and in the flop form at 16 bits, by PDR rather than
+induction, so the proof has no depth. The harness follows one word chosen
+freely, keeps its last value and whether it was written since the last reset
+of the macro form, and checks the read data in the cycle after each read of
+it and in every later cycle until the next read. Each macro task checks two
+columns of read data, because PDR did not finish all 520 bits in one task
+within several minutes, and the seven tasks together cover every bit. Each
+task takes 20 to 30 s. A cover task reaches a colliding read that returns
+the old value, the new value on the next read, and a word rewritten after
+a reset. At 8 words the wrapper has one macro row, so the row select of the
+4,096-word counter banks is covered by the RAM unit test only.
+
 =====================  ==========================================  =========================
 Proof                  Property                                    SVA twin
 =====================  ==========================================  =========================
@@ -656,6 +669,12 @@ dfc_update_hop         The view copy reaches the units one cycle   ``request_for
 dfc_update_hop         A request is taken within 17 cycles once    ``update_wait_bound``
 (``marker``)           every unit has its markers                  (core checker)
                        (``hp_wait_bound``)
+dfc_ram_1r1w           A read returns the last value written       ``read_value``
+                       before it, or the old value when the word
+                       is written in the same cycle
+                       (``ram_read_value``)
+dfc_ram_1r1w           Read data holds until the next read         ``read_holds``
+                       (``ram_read_holds``)
 =====================  ==========================================  =========================
 
 The pushes that the completion FIFO proof assumes to respect ``full`` are

@@ -4,13 +4,17 @@
 
 module dfc_ram_checker #(
     parameter int DEPTH = 16,
-    parameter int WIDTH = 64
+    parameter int WIDTH = 64,
+    parameter bit TWO_PORT = 1'b0
 ) (
     input logic                     clk,
+    input logic                     rst,
     input logic                     read_en,
     input logic [$clog2(DEPTH)-1:0] read_addr,
+    input logic [        WIDTH-1:0] read_data,
     input logic                     write_en,
     input logic [$clog2(DEPTH)-1:0] write_addr,
+    input logic [        WIDTH-1:0] write_data,
     input logic [        WIDTH-1:0] write_mask
 );
 
@@ -76,6 +80,50 @@ module dfc_ram_checker #(
     end
   end
 
+  // Read data against an ideal memory, as the formal proof of dfc_ram_1r1w
+  // checks it. Reset of the macro form leaves every word undefined.
+  if (TWO_PORT) begin : g_read_model
+    logic [WIDTH-1:0] model_value [DEPTH];
+    bit               model_known [DEPTH];
+    bit               expect_valid = 1'b0;
+    bit               expect_fresh = 1'b0;
+    logic [WIDTH-1:0] expect_data;
+
+    always @(posedge clk) begin
+      expect_fresh <= read_en;
+      if (!started || (rst && MACRO_MAPPED)) begin
+        model_known  <= '{default: 1'b0};
+        expect_valid <= 1'b0;
+      end else begin
+        if (read_en) begin
+          expect_valid <= model_known[read_addr];
+          expect_data  <= model_value[read_addr];
+        end
+        if (write_en) begin
+          model_known[write_addr] <= 1'b1;
+          model_value[write_addr] <= write_data;
+        end
+      end
+    end
+
+    read_value :
+    assert property (@(posedge clk) expect_valid && expect_fresh |-> read_data == expect_data)
+    else begin
+      failures++;
+      dfc_check_pkg::count_failure();
+      $error("%m: read data %h, the last write %h", $sampled(read_data), $sampled(expect_data));
+    end
+
+    read_holds :
+    assert property (@(posedge clk) expect_valid && !expect_fresh |-> read_data == expect_data)
+    else begin
+      failures++;
+      dfc_check_pkg::count_failure();
+      $error("%m: read data %h changed without a read from %h", $sampled(read_data),
+             $sampled(expect_data));
+    end
+  end
+
 endmodule
 
 bind dfc_ram_sp dfc_ram_checker #(
@@ -83,21 +131,28 @@ bind dfc_ram_sp dfc_ram_checker #(
     .WIDTH(WIDTH)
 ) u_ram_checker (
     .clk       (clk),
+    .rst       (1'b0),
     .read_en   (en && !we),
     .read_addr (addr),
+    .read_data (rdata),
     .write_en  (en && we),
     .write_addr(addr),
+    .write_data(wdata),
     .write_mask(wmask)
 );
 
 bind dfc_ram_1r1w dfc_ram_checker #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH   (DEPTH),
+    .WIDTH   (WIDTH),
+    .TWO_PORT(1'b1)
 ) u_ram_checker (
     .clk       (clk),
+    .rst       (rst),
     .read_en   (ren),
     .read_addr (raddr),
+    .read_data (rdata),
     .write_en  (wen),
     .write_addr(waddr),
+    .write_data(wdata),
     .write_mask({WIDTH{1'b1}})
 );

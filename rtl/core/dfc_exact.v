@@ -33,11 +33,11 @@ module dfc_exact #(
     output wire [$clog2(`DFC_EX_STASH+1)-1:0] stash_count
 );
 
-  // Refuse unsupported table sizes
+  // Refuse unsupported table sizes. The unit runs from 4 buckets, which its proof uses.
   generate
-    if ((EX_BUCKETS < 256) || (EX_BUCKETS > 1024) ||
+    if ((EX_BUCKETS < 4) || (EX_BUCKETS > 1024) ||
         ((EX_BUCKETS & (EX_BUCKETS - 1)) != 0)) begin : g_bad_ex_buckets
-      dfc_bad_size_EX_BUCKETS_not_power_of_two_from_256_to_1024 u_bad ();
+      dfc_bad_size_EX_BUCKETS_not_power_of_two_from_4_to_1024 u_bad ();
     end
   endgenerate
 
