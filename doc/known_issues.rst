@@ -69,25 +69,37 @@ Missed or partly measured targets
   (``result``, ``regs_rx``, ``regs_tx``, ``ingress``, ``update_hop``,
   ``pipe``, ``len_fix_rx``, ``len_fix_tx``, ``rss``, ``resolve_rx``,
   ``resolve_tx``, ``parser`` and ``segment``) have not been run again under
-  it (``pnr/README.rst``).
-* The counter and meter unit of the receive core (``cntmtr_rx`` of ``make
-  pnr``) has not been laid out in two attempts. Both stopped in detailed
-  routing with 23,000 to 34,000 violations that did not fall after six and
-  seven iterations, almost all of them metal spacing on M4 at the pin edges of
-  its 280 ``fakeregfile_128x64`` macros (the counter banks), with 2 um and then
-  6 um left around each macro. Global routing had used 8.8 % of the tracks,
-  and setup (720.1 and 1,130.8 ps) and hold (20.0 ps) were met after global
-  routing. ``cntmtr_tx``, with the same counter banks, stopped the same way
-  in its one attempt, where the router gave up by itself with 38,648
-  violations that it placed at fixed pins and obstructions. The counter banks
-  would need macros whose pins the router can reach, or fewer, larger
-  macros.
+  it (``pnr/README.rst``). Only ``cntmtr_rx`` and ``cntmtr_tx`` were laid out
+  after the two-port RAM change, and every other level ran on RTL from
+  before it and with hold repaired to 20 ps rather than 40 ps.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
 
 Weaknesses
 ----------
+
+* The two-port RAM wrapper relies on the project's own macro models, which
+  hold read data between reads and leave it alone on a write. The
+  platform's own Verilog view of ``fakeram7_2048x39`` drives X on an idle
+  cycle and loads the old word on a write. No user reads data later than
+  the cycle after its read, but the wrapper's unit test, the RAM checker and
+  its proof check the hold only against the project's models.
+* The live bits of each counter bank are decoded from the same write index
+  as the bank's written flags, so the bank decodes its 4,096 words twice.
+  A rough count on the synthesized netlist of ``b2b2e2b`` puts about 31 % of
+  the cells of ``dfc_cntmtr_rx`` in the live bits and their decode.
+* At the reduced sizes of ``core_tx`` (128 counters and meters) every
+  two-port RAM still takes whole 2,048-word macros, 42 of them with about
+  1/16 of each used, 0.141 mm2 against 0.003 mm2 with the earlier register
+  files.
+* With a depth that needs three or more macro rows (more than 4,096 words),
+  the row select of the two-port RAM widens in a way that Verilator's lint
+  refuses. No supported size reaches it.
+* In the synthesis of ``b2b2e2b`` the meter's refill multiply in the receive
+  core has 88.3 ps of setup margin, down from 461.5 ps, although its RTL did
+  not change (``syn/README.rst``). The ``cntmtr_rx`` layout met setup by
+  678.1 ps.
 
 * ``dfc_hdr_queue`` does not guard a pop on an empty queue. The ingress only
   pops a queue that is not empty, which the formal proof assumes and the
