@@ -65,13 +65,10 @@ Missed or partly measured targets
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
 * Of the levels of ``make pnr``, the reduced transmit core (``core_tx``) has
-  not been run, and the levels that ran before the present unit port timing
-  (``result``, ``regs_rx``, ``regs_tx``, ``ingress``, ``update_hop``,
-  ``pipe``, ``len_fix_rx``, ``len_fix_tx``, ``rss``, ``resolve_rx``,
-  ``resolve_tx``, ``parser`` and ``segment``) have not been run again under
-  it (``pnr/README.rst``). Only ``cntmtr_rx`` and ``cntmtr_tx`` were laid out
-  after the two-port RAM change, and every other level ran on RTL from
-  before it and with hold repaired to 20 ps rather than 40 ps.
+  not been run, and ``wcam``, ``stage``, ``exact_rx``, ``exact_tx``,
+  ``update_rx``, ``update_tx``, ``keybuild`` and ``cntmtr_rx`` have not been
+  run on the present RTL. Those at ``d55852a`` and ``6d8fddf`` repaired hold
+  to 20 ps rather than 40 ps (``pnr/README.rst``).
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
