@@ -66,9 +66,9 @@ Missed or partly measured targets
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
 * Of the levels of ``make pnr``, the reduced transmit core (``core_tx``) has
   not been run, and ``wcam``, ``stage``, ``exact_rx``, ``exact_tx``,
-  ``update_rx``, ``update_tx``, ``keybuild`` and ``cntmtr_rx`` have not been
-  run on the present RTL. Those at ``d55852a`` and ``6d8fddf`` repaired hold
-  to 20 ps rather than 40 ps (``pnr/README.rst``).
+  ``update_rx``, ``update_tx`` and ``cntmtr_rx`` have not been
+  run on the present RTL. Those at ``d55852a`` repaired hold to 20 ps rather
+  than 40 ps (``pnr/README.rst``).
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
