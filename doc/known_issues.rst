@@ -10,13 +10,14 @@ Features not built yet
 
 * Routed netlists are proved equal to their RTL only level by level in
   ``make pnr``, because no layout level holds ``dfc_top``. The whole of
-  ``dfc_top`` does not fit in one synthesis run on a 23 GB machine (it ran out
-  of memory after 10 minutes 46 seconds in mapping), so ``make synth``
-  synthesizes it block by block and stitches the netlists.
+  ``dfc_top`` does not fit in one synthesis run on a machine with 23.5 GiB
+  of memory (it ran out of memory after 10 minutes 46 seconds in mapping), so
+  ``make synth`` synthesizes it block by block and stitches the netlists.
 * ``dfc_top`` is timed for setup only by the router's timer, with the
-  extracted models of its five stages and without wires. Its 782 ps (``make
-  synth`` on ``d55852a``) are therefore not comparable with the 306 ps that
-  synthesis gives each core.
+  extracted models of its five stages and without wires. Its 762.5 ps
+  (``make synth`` on ``b2b2e2b``) lie on the meter path to which synthesis
+  gives 88.3 ps in the receive core, so the figure of ``dfc_top`` is not
+  comparable with those of the cores.
 * ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
   ``dfc_stage`` and the transmit ``dfc_core`` flat at reduced table sizes.
   The smallest transmit core that the size parameters give holds about
@@ -37,20 +38,30 @@ Missed or partly measured targets
 * The receive core was not buffered before the update bus was registered,
   so the part of its earlier 6,330 ps miss that buffering alone would have
   removed is not known. The transmit core of that time came to -25.5 ps after
-  buffering, all in the old mover (``syn/README.rst``, Buffering before the
-  RTL change).
-* The least setup margin of the stitched cores is 306 ps, inside the parser
-  from ``u_tunnel_ext.offset_reg`` to ``u_inner_l2.hv_reg`` (``make synth`` on
-  ``d55852a``), a little under the tenth of the period that the meter now
-  keeps. No other endpoint of either core has less than 312.5 ps.
-* On the netlist of ``dfc_cntmtr`` the reset copy, bank response, bucket
-  limit, frame end queue, held update and length fix checks of its checker are
-  tied off, because they probe RTL registers and wires that the netlist does
-  not keep.
-* Hold is met at the fast corner on every level of ``make synth`` only
-  after its hold repair, which adds about 7,900 cells to each stage and 325
-  to each core (``make synth`` on ``73972a4``). As stitched, the macros'
-  write data pins of ``dfc_resolve`` and ``dfc_rss`` miss by up to 20.2 ps.
+  buffering, all in the old mover. These figures are kept in the section
+  Buffering before the RTL change of ``syn/README.rst`` as of ``256763a``.
+* In the stitched cores of ``make synth`` on ``b2b2e2b`` the least setup
+  margin is 88.3 ps, in the receive core, on the meter's refill multiply from
+  ``u_meter.cfg_reg[3][34]`` to ``u_refill_p.column_reg[58]``. Six bits of
+  that multiply have less than the tenth of the period (312.5 ps). Its RTL did
+  not change with the two-port RAM, and on ``d55852a`` no meter endpoint of
+  either core had less than 312.5 ps. The ``cntmtr_rx`` layout (``make pnr``
+  on ``fb85bde``) met setup by 678.1 ps. The only other endpoint under
+  312.5 ps is in the parser, from ``u_tunnel_ext.offset_reg`` to
+  ``u_inner_l2.hv_reg``, with 306.2 ps in both cores, as on ``d55852a``.
+* ``make gate-sim`` runs the checkers of ``dfc_cntmtr`` and ``dfc_parser`` on
+  their netlists with some checks changed, because they probe RTL registers
+  and wires that the netlists do not keep. In the counter checker the reset
+  copy checks of the unit and of the length fix are turned off, and the
+  bank response, bucket limit, frame end queue, held update and length fix
+  checks have their probes tied so that they never fire. In the parser
+  checker the reset copy check is turned off. Both checkers rebuild the unit's
+  reset copy from the port reset for their other checks.
+* Hold is met at the fast corner on every level of ``make synth`` only after
+  its hold repair, which adds 7,875 to 7,879 cells to each stage and 1,221 or
+  1,222 to each core (``make synth`` on ``b2b2e2b``). As stitched, the write
+  data pins of the macros of ``dfc_resolve`` and ``dfc_rss`` miss by up to
+  20.2 ps, and those of the meter state RAM of ``dfc_cntmtr`` by up to 6.4 ps.
   The repaired netlists are for timing only, so layout must pad these paths
   again. The cores and ``dfc_top`` are checked after the repair with stage
   models extracted before it. The power figures of ``syn/README.rst`` are
@@ -76,6 +87,9 @@ Missed or partly measured targets
 Weaknesses
 ----------
 
+Two-port RAM
+~~~~~~~~~~~~
+
 * The two-port RAM wrapper relies on the project's own macro models, which
   hold read data between reads and leave it alone on a write. The
   platform's own Verilog view of ``fakeram7_2048x39`` drives X on an idle
@@ -93,10 +107,9 @@ Weaknesses
 * With a depth that needs three or more macro rows (more than 4,096 words),
   the row select of the two-port RAM widens in a way that Verilator's lint
   refuses. No supported size reaches it.
-* In the synthesis of ``b2b2e2b`` the meter's refill multiply in the receive
-  core has 88.3 ps of setup margin, down from 461.5 ps, although its RTL did
-  not change (``syn/README.rst``). The ``cntmtr_rx`` layout met setup by
-  678.1 ps.
+
+Tests and models
+~~~~~~~~~~~~~~~~
 
 * ``dfc_hdr_queue`` does not guard a pop on an empty queue. The ingress only
   pops a queue that is not empty, which the formal proof assumes and the
@@ -144,11 +157,10 @@ Weaknesses
   before one header only when they number five or fewer. Beyond that it takes
   them in the order of their earliest placement. The tests do not reach six,
   because each port holds at most one update.
-* The reset copy depth of each unit is checked against register offsets
-  that are written as constants in its checker (for example 4 on the update
-  bus and L - 8 on the lookup path), counted by hand from the units in front
-  of it. A change of those units' depths leaves the bound stale without any
-  failure.
+* The reset copy depth of each unit is checked against register offsets that
+  are written as constants in its checker (for example 4 on the update bus and
+  L - 8 on the lookup path), counted from the units in front of it. A change
+  of those units' depths leaves the bound stale without any failure.
 * No top-level test resets an instance while a commit is armed, and the
   reset tests always cut their command after two beats. ``irq`` is checked
   only in ``cmd_errors``, and the commit completion only against a lower
@@ -169,12 +181,13 @@ Weaknesses
   cycle the microarchitecture gives (the first free cycle, port 0 first). The
   interface allows a window of six cycles, so a change of that choice needs
   the unit test's model changed with it.
-* The counter checker's response-hold check was rewritten on a packed copy
-  of the bank responses, because Verilator refused the sampled-value function
-  on elements of the unpacked port. The ``cntmtr`` unit test then builds and
-  passes in plain Verilator, but the failure seen in banks 1 to 3 after
-  power-up in a plain Verilator build of the top-level harness has not been
-  rerun there, because that build takes about 22 minutes.
+* The counter checker's response-hold check is written on a packed copy of
+  the bank responses, because Verilator refused the sampled-value function on
+  elements of the unpacked port. Before that change a Verilator build of the
+  top-level harness failed in banks 1 to 3 after power-up. ``make coverage``
+  has since built that harness in Verilator, and every top-level run passed
+  in it on ``da4eeff`` and on ``f7110c1`` (``doc/coverage_gaps.rst``). The
+  result of ``make coverage`` on ``57e1e11`` is not recorded yet.
 * A charge at a frame's end goes to whatever its meter holds then. If an
   MTR_WRITE reconfigured the meter in between, the charge uses the color
   given under the old configuration on the new buckets, and a meter disabled
@@ -195,10 +208,11 @@ Weaknesses
   never moves a live rule to make room. The random tests place a new rule
   ahead of every rule of its group or behind them all, so freed rows between
   two live rules of a group are taken only by rules of other groups.
-* A run of ``update_stress`` sees about half to two thirds of the 484 ordered
-  pairs of its 22 operations (239 to 291 in the suite seeds), so every order
-  is reached only over several seeds (``make regress``). Pairs with a commit
-  are the rarest, because a commit goes into one deck in three.
+* A run of ``update_stress`` sees about half of the 529 ordered pairs of its
+  23 operations (231 to 325 per instance in the two suite seeds on
+  ``bac4b57``), so the other orders are reached only over more seeds (``make
+  regress``). Pairs with a commit are the rarest, because a commit goes into
+  one deck in three.
 * The random tests charge few meter differences at ``tlast`` (0 to 4 per
   instance in a suite seed), because a charge needs a metered header whose
   frame ends late and whose IP length differs from the frame. The length
@@ -229,19 +243,34 @@ Weaknesses
 * The driver model keeps a wildcard rule in its copy of the rule set even when
   the block refuses the command that writes it, so a test that let such a
   command be refused would expect hits on a rule that was never written.
-* The longest proofs take 20 s to 35 s of processor time each
-  (``dfc_meter``, ``dfc_ingress_epoch``, the ``select`` task of
-  ``dfc_exact``). On the shared machine at a load average near 50, an earlier
-  single ``dfc_exact`` task of 30 s of processor time took 118 s of
+
+Formal proofs and mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``make formal`` gives each proof 100 s. In the CI run on ``bac4b57``, one
+  proof at a time on two cores, the longest was ``dfc_meter`` with 52.9 s
+  (54.9 s of processor time), and the seven macro tasks of ``dfc_ram_1r1w``
+  took 22 to 28 s each. On the shared machine at a load average near 50, an
+  earlier single ``dfc_exact`` task of 30 s of processor time took 118 s of
   wall-clock time, over its 100 s limit, so ``make formal`` can still run out
   of time where other jobs hold the cores.
+
 * The exact table proof replaces its RAM reads and both hashes with free
   values, and the wildcard proof its stride tiles, so neither checks what the
   RAMs store or where a key hashes. The unit tests cover those.
-* The meter proof replaces the refill multipliers and the bucket arithmetic
-  with free values. It checks only that every charge starts from the time and
-  tokens that the meter's last operation left. The arithmetic is checked by
-  the unit test against RFC 2698 only.
+* The meter proof replaces the refill multipliers and the two bucket steps
+  with free values. It checks that every charge, length fix and read starts
+  from the time and tokens that the meter's last operation left, and that the
+  time difference and the elapsed time, which are joined from pieces, equal
+  those of a subtraction on whole words. The ``dfc_meter_bucket`` proof takes
+  one bucket step alone, for any refill, burst size, length and starting
+  tokens, and checks that its tokens after the refill, its tokens after the
+  charge, its full bucket and its enough flag equal those of a step on whole
+  token words. The refill multiply (rate times elapsed time), the choice of
+  the color and of the buckets that are charged, the color-aware mode and the
+  way a length fix sets the buckets are checked in simulation only, by the
+  ``cntmtr`` unit test against its RFC 2698 model and by the top-level meter
+  tests.
 * The update bus hop proof places the real hops between a free engine and
   three model units. The units' ready rule is written in the harness after
   the units' own (an addressed request at the marker), and the engine's rules
@@ -258,18 +287,23 @@ Weaknesses
 * A meter proof that finds a fault ends as an error rather than a failure,
   because its counterexample from the bounded engine cannot be turned into a
   trace. ``make formal`` fails either way.
-* Mutants M024 (``dfc_ram_sp.v``), M036 (``dfc_keybuild.v``) and M059
-  (``dfc_rss.v``) survive their tests and are proved equivalent in
-  ``make mutants`` by ``prove.py``, which drives Yosys's equivalence commands
-  directly. eqy did not finish M036 or M059 (it had not partitioned
-  ``dfc_keybuild`` after 25 minutes, and it needed about 1.5 minutes for each
-  of the 8,432 partitions of ``dfc_rss``). The M036 and M059 proofs cover the
-  whole unit, the M059 proof with its two RAM wrappers cut out at their pins.
-  The M024 proof covers the RAM wrapper at one size only (64 x 96, which the
-  RAM test uses), with the behavioral macro models inside. Like any
+* Mutants M024 (``dfc_ram_sp.v``), M036 (``dfc_keybuild.v``), M059
+  (``dfc_rss.v``) and M066 (``dfc_ram_1r1w.v``) survive their tests and are
+  proved equivalent in ``make mutants`` by ``prove.py``, which drives Yosys's
+  equivalence commands directly with the settings in ``dv/mutants/proofs``.
+  eqy did not finish M036 or M059 (it had not partitioned ``dfc_keybuild``
+  after 25 minutes, and it needed about 1.5 minutes for each of the 8,432
+  partitions of ``dfc_rss``). The M036 and M059 proofs cover the whole unit,
+  the M059 proof with its two RAM wrappers cut out at their pins. The M024
+  and M066 proofs cover their RAM wrapper at one size only, with the
+  behavioral macro models inside, the single-port wrapper at 64 x 96 and the
+  two-port wrapper at 64 x 100, both sizes of the RAM test. Like any
   induction over registers matched by name, these proofs show that the two
   copies stay equal from any state in which the matched registers agree, not
   from reset alone.
+
+Layout
+~~~~~~
 
 * Each unit level times the ports that face other units from the clock at
   one of its own flops (``pnr/README.rst``, Constraints), because inside the
@@ -290,6 +324,9 @@ Weaknesses
 * The power grid of every layout level is the platform's own, which reaches
   the SRAM macros' M4 supply pins from M5. It has not been checked for opens
   or IR drop at the macros.
+
+Update bus and lookup path
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The unit models of the ``update`` testbench sit behind real register hops
   and take each op at its marker, but they apply it in the cycle they take
@@ -312,7 +349,7 @@ Weaknesses
   engine selects one of the segments' visibility words in the wcam before its
   output register, and the answer returns through the stage select of
   ``dfc_core`` to the engine's checks, so both directions cross the core in
-  one cycle. The stitched timing of ``make synth`` on ``73972a4`` gives no
+  one cycle. The stitched timing of ``make synth`` on ``b2b2e2b`` gives no
   path between units less than 312.5 ps to spare, but that timing has no
   placed wires, and the path has not been timed in a layout of a core.
 * The ``wcam`` testbench drives ``upd_early`` itself, one cycle ahead of
@@ -343,14 +380,17 @@ with its reason, are in ``doc/coverage_gaps.rst``, which the target generates.
 Functional coverage not reached
 -------------------------------
 
-Two bins were reached by no top-level test of the suite when ``make fcov``
-ran on commit 6357c9d, where all 72 runs of ``dv/top/tests.list`` passed.
+Two bins were reached by no top-level test in the last recorded run of
+``make fcov``, on commit 6357c9d, where all 72 runs of ``dv/top/tests.list``
+at 6357c9d passed. The list now holds 74 runs, and no ``make fcov`` run on
+it is recorded yet.
 
 * ``mover.moves.4``: no test builds a displacement path of exactly four moves,
   although the mover can make one. ``exact_fill`` on seed 1 now makes paths of
   one to three moves (12 of three), ``exact_paths`` plans paths of five, six
-  and seven moves and ``exact_path8`` one of eight. The run on 9088799 reached
-  the bin. A planned path of four moves in ``exact_paths`` would reach it.
+  and seven moves and ``exact_path8`` one of eight. An earlier run, on
+  9088799, reached the bin. A planned path of four moves in ``exact_paths``
+  would reach it.
 * ``proto.v6.vxlan.v6.tcp``: no frame can reach it. Outer Ethernet, IPv6,
   UDP and VXLAN with the inner Ethernet and IPv6 headers take 124 bytes, so
   the inner TCP ports and flags always end past the 128-byte window and the
@@ -359,3 +399,7 @@ ran on commit 6357c9d, where all 72 runs of ``dv/top/tests.list`` passed.
 
 Failing tests
 -------------
+
+No test of the suite is known to fail, so no test is listed here. A known
+failure would be listed on a line of its own as ``test: NAME``, and ``make
+test`` would then report it as known rather than fail.
