@@ -288,7 +288,10 @@ Update stress
 filled to between 10% and 30%, and then keeps four commands queued on each
 ring for 30,000 cycles while both ports of both instances run at line rate.
 The commands are drawn from a deck of 23 operations that is shuffled again
-each time it runs out, so every order of two operations occurs:
+each time it runs out, so any two operations can follow each other in either
+order. One run reaches about half of the 529 ordered pairs (231 to 325 per
+instance in the two suite seeds on ``bac4b57``), and more seeds (``make
+regress``) reach more of them. The operations are:
 
 * wildcard bursts, rule deletes, a burst over a live row (VISIBLE), deletes
   of rows that were never written (MISSING) and with an empty mask,
@@ -437,22 +440,23 @@ Formal proofs
 -------------
 
 You run the SymbiYosys proofs with ``make formal``, which prints one line per
-proof. Each proof has one harness and one ``.sby`` file in ``dv/formal/``, and
-the solver works in ``build/formal/``. Every harness starts from reset, drives
-the unit from free inputs and may assert reset again in any cycle. The proofs
-are k-induction proofs with k = 4 unless another k or a bounded proof is given
-below, and each is given 100 s of wall-clock time. A proof that fails, is
-left undecided or runs out of time fails the target. Each property is also
-written as a concurrent assertion in the unit's bound checker (the SVA twin),
-so it is checked in the simulation tests as well.
+proof. Each proof has a harness and an ``.sby`` file in ``dv/formal/``, and
+the solver works in ``build/formal/``. Every harness of a unit with a reset
+starts from reset, drives the unit from free inputs and may assert reset
+again in any cycle. The proofs are k-induction proofs with k = 4 unless
+another k, a bounded proof or PDR is given below, and each is given 100 s of
+wall-clock time. A proof that fails, is left undecided or runs out of time
+fails the target. Most properties are also written as a concurrent assertion
+in the unit's bound checker (the SVA twin in the table below), so they are
+checked in the simulation tests as well.
 
 ``make formal`` starts one proof per two cores (at most four at once),
 because an induction proof runs its base case and its induction step as two
-processes. Each line gives the proof's wall-clock and processor time. Run as
-``taskset -c 6,7 make formal`` on two cores of the shared machine at a load
-average near 35, the 17 proofs took 3 minutes 23 seconds in all and 161 s of
-processor time. The longest were ``dfc_meter`` (42.5 s, 28.8 s of processor
-time) and ``dfc_ingress_epoch`` (40.7 s, 27.8 s).
+processes. Each line gives the proof's wall-clock and processor time. In the
+CI run on ``bac4b57``, on two cores and so one proof at a time, the 28 proofs
+took 378 s in all and 408 s of processor time. The longest was ``dfc_meter``
+(52.9 s, 54.9 s of processor time), and the seven macro tasks of
+``dfc_ram_1r1w`` took 22 to 28 s each.
 
 The header queue is proved twice. In ``any_pop`` the port's slot may come in
 any cycle. In ``slot_pace`` the port is given a slot at least once in every
@@ -540,9 +544,20 @@ values, so the proof covers the forwarding of times and tokens for every
 result of that arithmetic. The harness keeps, for each meter, the time and
 tokens that its last operation left, and checks that every charge, every
 length fix and every read starts from them, and that a read answers with what
-it found. Packets, length fixes, configuration writes and reads come in
-separate cycles, as the slots give them, and none comes while the reset copies
-are high.
+it found. It also checks that the time difference and the elapsed time,
+which the meter joins from pieces taken partly a cycle ahead, equal those of
+a subtraction on whole words. Packets, length fixes, configuration writes and
+reads come in separate cycles, as the slots give them, and none comes while
+the reset copies are high.
+
+The meter's bucket step (``dfc_meter_bucket``) is proved alone by induction
+with k = 3. Its refill, burst size, length and starting tokens are free in
+every cycle, and its loop input is fed back from any result that the meter
+can keep for the next charge of the same meter (the tokens after the refill,
+after the charge, a full bucket or zero). A reference step on whole token
+words adds the refill to the starting tokens, caps them at the burst size and
+subtracts the length. The proof checks the step, whose fraction carry is
+taken a cycle ahead, against that reference.
 
 The two-port RAM is proved at 8 words, in the macro form at 520 bits (14
 macro columns) and in the flop form at 16 bits, by PDR rather than
@@ -652,6 +667,24 @@ dfc_meter              A meter is charged only after its           ``charge_afte
 dfc_meter              A read finds a meter enabled only after     ``read_after_config``
                        its configuration since reset
                        (``mt_read_after_config``)
+dfc_meter              The time difference joined from its         ``time_since_exact``
+                       pieces equals that of a subtraction on
+                       whole words (``mt_since``)
+dfc_meter              The elapsed time and the choice to keep     none
+                       the last time equal those taken from the
+                       whole-word difference (``mt_elapsed``,
+                       ``mt_keep``)
+dfc_meter_bucket       A full bucket holds the burst size          none
+                       (``bk_full``)
+dfc_meter_bucket       The tokens after the refill are the         none
+                       starting tokens plus the refill, capped
+                       at the burst size (``bk_filled``)
+dfc_meter_bucket       The enough flag is set exactly when the     none
+                       refilled tokens cover the length
+                       (``bk_enough``)
+dfc_meter_bucket       With enough tokens, the tokens after the    none
+                       charge are the refilled tokens less the
+                       length (``bk_charged``)
 dfc_update_hop         At most one unit takes a request in a       ``one_ready`` (core
                        cycle (``hp_one_accept``)                   checker)
 dfc_update_hop         The units take the engine's requests in     ``accept_once``,
