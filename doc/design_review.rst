@@ -1,20 +1,20 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements by working concrete
-cases through it: operations that meet on the same state, full queues, errors
-and resets in mid-operation, and the cycle budgets. Each row below gives the
-failing case, its severity, the fix now in the design, and the test or run
-that covers it. Rows R1 to R9 came from the first review of the plan, rows
-S1 to S6 from a second one, rows T1 to T4 from the timing of the whole
-block and a review of the code, and rows P1 to P5 from the review of the
+Each row below is a case in which the design, as first laid out or as
+later changed, failed or could have failed: operations that meet on the same
+state, full queues, errors and resets in mid-operation, and the cycle
+budgets. A row gives the failing case, its severity, the fix now in the
+design, and the test or run that covers it. Where a row's fault was not in
+the design as built, its Fix column says why.
+
+Rows R1 to R9 and S1 to S6 concern the architecture, and rows T1 to T4 the
+timing of the whole block and the code. Rows P1 to P12 came with the
 floorplan changes (registered reset copies, the registered time bus and the
-registered segment boundary). Row P5 was found while the reset copies were
-being designed, and rows P6 to P12 by a second reading of the same plan. Rows
-M1 and M2 came from the review of the two-port RAM built from two copies of
-single-port macros, which found the wrapper an exact 1R1W RAM that returns
-the old value on a same-cycle read and write. Where
-a row's fault was not in the design as built, its Fix column says why.
+registered segment boundary). Rows M1 and M2 concern the two-port RAM built
+from two copies of single-port macros, which behaves as an exact 1R1W RAM
+that returns the old value on a same-cycle read and write (the
+``dfc_ram_1r1w`` proof of ``make formal``).
 
 .. list-table::
    :header-rows: 1
