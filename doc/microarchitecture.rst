@@ -1,11 +1,11 @@
 Microarchitecture
 =================
 
-This guide describes how ``dfc_core`` is split into units, the ports between
-them and the cycle on which each unit touches its tables. It is written for
-you if you change a unit. The behaviour seen at the block's own ports is
-specified in :doc:`interface`. Widths, field offsets and codes named here
-are defined once in ``rtl/include/dfc_defs.vh``.
+Each instance of the block is a ``dfc_core``, a pipeline of units in which
+every table is read and written in a fixed cycle after a header's
+acceptance. The behaviour seen at the block's own ports is specified in
+:doc:`interface`. Widths, field offsets and codes named here are defined
+once in ``rtl/include/dfc_defs.vh``.
 
 Pipeline
 --------
