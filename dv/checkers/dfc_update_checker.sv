@@ -40,7 +40,9 @@ module dfc_update_checker #(
     input logic                       cpl_empty,
     input logic [    CPL_ENTRY_W-1:0] cpl_entry,
     input logic [    CPL_ENTRY_W-1:0] cpl_head,
-    input logic [$clog2(CPL_DEPTH):0] cpl_count
+    input logic [$clog2(CPL_DEPTH):0] cpl_count,
+    input logic                       writer_start,
+    input logic                       writer_idle
 );
 
   int failures = 0;
@@ -168,6 +170,16 @@ module dfc_update_checker #(
     failures++;
     dfc_check_pkg::count_failure();
     $error("update request changed before upd_ready");
+  end
+
+  // Burst writer started only when idle, since a busy writer ignores the start
+  a_writer_start_idle :
+  assert property (@(posedge clk) disable iff (engine_rst || !reset_seen)
+      writer_start |-> writer_idle)
+  else begin
+    failures++;
+    dfc_check_pkg::count_failure();
+    $error("burst writer started while busy");
   end
 
   // Read ops carry no visibility write and no data they do not use
@@ -406,5 +418,7 @@ bind dfc_update dfc_update_checker #(
     .cpl_empty     (u_cpl_fifo.empty),
     .cpl_entry     (u_cpl_fifo.push_data),
     .cpl_head      (u_cpl_fifo.head_data),
-    .cpl_count     (u_cpl_fifo.count_reg)
+    .cpl_count     (u_cpl_fifo.count_reg),
+    .writer_start  (writer_start),
+    .writer_idle   (writer_idle)
 );

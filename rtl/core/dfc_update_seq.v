@@ -455,7 +455,8 @@ module dfc_update_seq #(
           end
         end
         E_QUERY: begin
-          early_state_reg <= E_CHECK;
+          // Drop the check if the commit completes now, because the next command becomes the head
+          early_state_reg <= head_pop ? E_IDLE : E_CHECK;
         end
         default: begin
           early_state_reg <= E_IDLE;
