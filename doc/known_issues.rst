@@ -356,6 +356,27 @@ Update bus and lookup path
   ``upd``. In the stage it comes from the marker pipeline, and the wcam
   checker asserts that ``upd`` follows it.
 
+Parser readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parser and the reference model take the same reading of each rule
+below, so the tests cannot tell it from another reading of the
+specification.
+
+* A GTP-U extension header that ends past the window, or has a length of 0,
+  sets ``parse_err`` and also drops the GTP-U header's tunnel fields and the
+  ``tunnel`` flag (result bit 115). Read literally, the rule that the fields
+  of earlier headers stay would keep the TEID. A third extension header keeps
+  them, as the specification says.
+* An L4 header counts as fitting when the bytes that the parser extracts lie
+  in the window: 14 bytes for TCP (up to the flags), 4 for UDP and SCTP and 2
+  for ICMP. A TCP header whose flags end at byte 123 of the window but whose
+  20 bytes end past it therefore has no parse error.
+* A GTP-U message other than a G-PDU that is cut by the window sets
+  ``parse_err`` without the ``tunnel`` flag. A VXLAN, GENEVE or GRE header cut
+  by the window also leaves the ``tunnel`` flag clear, although its port or
+  protocol matched.
+
 Line and branch coverage
 ------------------------
 
