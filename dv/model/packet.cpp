@@ -65,8 +65,13 @@ class Builder {
     }
     if (t.type == DEF_TUN_NONE) return finish();
 
-    // Tunnel header, then the inner layers
+    // A third IPv6 extension header or a non-first fragment leaves no GRE header to parse
+    if (stopped_) return finish();
+
+    // Tunnel header, then the inner layers. A third GTP-U extension header ends the parse after
+    // the tunnel header.
     add_tunnel(t);
+    if (t.type == DEF_TUN_GTPU && t.gtp_e && t.gtp_ext > 2) return finish();
     if (t.type == DEF_TUN_VXLAN || ((t.type == DEF_TUN_GENEVE || t.type == DEF_TUN_GRE) &&
                                     t.inner == INNER_ETH)) {
       add_l2(spec_.inner_l2, DEF_HV_INNER, true);
@@ -81,6 +86,7 @@ class Builder {
  private:
   const PacketSpec& spec_;
   Packet& pkt_;
+  bool stopped_ = false;
 
   void layer(int end, bool malformed, std::function<void(Hv&)> f) {
     pkt_.layers.push_back({end, malformed, std::move(f)});
@@ -149,6 +155,7 @@ class Builder {
       const bool more = (ip.frag & 0x2000) != 0;
       const bool known = final_proto == kProtoTcp || final_proto == kProtoUdp ||
                          final_proto == kProtoSctp || final_proto == kProtoIcmp;
+      if (non_first && !inner) stopped_ = true;
       layer(end, malformed, [=](Hv& hv) {
         if (no_l2) hv_put(hv, base + DEF_L_ETYPE, 2, etype);
         hv[base + DEF_L_PROTO] = final_proto;
@@ -205,6 +212,7 @@ class Builder {
       const uint8_t type = ip.ext[e];
       const uint8_t next = e + 1 < ext_count ? ip.ext[e + 1] : final_proto;
       if (e == 2) {
+        if (!inner) stopped_ = true;
         layer(size(), false, [=](Hv& hv) {
           hv[base + DEF_L_PROTO] = type;
           hv[base + DEF_L_L4TYPE] = DEF_L4_OTHER;
@@ -246,6 +254,7 @@ class Builder {
     }
     const bool known = final_proto == kProtoTcp || final_proto == kProtoUdp ||
                        final_proto == kProtoSctp || final_proto == kProtoIcmp6;
+    if (non_first && !inner) stopped_ = true;
     if (!known || non_first) {
       layer(size(), false, [=](Hv& hv) { hv[base + DEF_L_L4TYPE] = DEF_L4_OTHER; });
       return false;
@@ -316,6 +325,7 @@ class Builder {
     const uint16_t proto_type =
         t.inner == INNER_ETH ? 0x6558 : (in.version == 6 ? 0x86DD : 0x0800);
     uint32_t id = t.id;
+    int stop_end = 0;
     switch (t.type) {
       case DEF_TUN_VXLAN:
         id &= 0xFFFFFF;
@@ -359,17 +369,18 @@ class Builder {
           b.push_back(0);
           b.push_back(t.gtp_e && t.gtp_ext ? 0x85 : 0);
           for (int e = 0; t.gtp_e && e < t.gtp_ext; ++e) {
-            b.push_back(1);
-            b.push_back(0);
-            b.push_back(0);
+            b.push_back(static_cast<uint8_t>(t.gtp_ext_units));
+            for (int i = 0; i < 4 * t.gtp_ext_units - 2; ++i) b.push_back(0);
             b.push_back(e + 1 < t.gtp_ext ? 0x85 : 0);
+            if (e == 1) stop_end = size();
           }
         }
         break;
       }
     }
     const int type = t.type;
-    layer(size(), false, [=](Hv& hv) {
+    const int end = t.type == DEF_TUN_GTPU && t.gtp_e && t.gtp_ext > 2 ? stop_end : size();
+    layer(end, false, [=](Hv& hv) {
       hv[DEF_HV_TUN_TYPE] = static_cast<uint8_t>(type);
       hv_put(hv, DEF_HV_TUN_ID, 4, id);
       hv_put(hv, DEF_HV_PFLAGS, 2, hv_pflags(hv) | (1u << DEF_PF_TUNNEL));

@@ -58,6 +58,7 @@ struct TunnelSpec {
   bool gtp_s = false;
   bool gtp_pn = false;
   int gtp_ext = 0;
+  int gtp_ext_units = 1;  // length of each extension header in 4-byte units
   uint16_t udp_port = 0;  // destination port of the carrying UDP header
 };
 
