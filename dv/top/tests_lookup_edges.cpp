@@ -481,6 +481,10 @@ std::vector<Case> tunnel_cases(Bench& bench) {
     s.inner_ip.frag = 0x0001;
     cases.push_back({s, 0, "GRE with inner IPv6 extension headers"});
   }
+  PacketSpec inner_ext = tunnel(4, DEF_TUN_GRE, INNER_IPV6, 6, DEF_L4_TCP);
+  inner_ext.inner_ip.ext = {60, 44};
+  inner_ext.inner_ip.frag = 0x0001;
+  add_cuts(cases, inner_ext, "GRE with inner IPv6 destination options and first fragment");
 
   // GENEVE with options
   for (int words : {0, 1, 5, 63}) {
