@@ -23,7 +23,56 @@ struct Case {
   PacketSpec spec;
   int cut = 0;  // bytes kept, 0 for the whole frame
   std::string what;
+  bool built = false;  // the packet below was built by hand
+  Packet packet;
 };
+
+// Ethernet with the given tags, of which the parser takes the leading 0x8100 and 0x88A8 ones up
+// to two, followed by an IPv4 header that must not be parsed
+Case tagged(const std::vector<std::pair<uint16_t, uint16_t>>& tags, const std::string& what) {
+  Case c;
+  c.what = what;
+  c.built = true;
+  Packet& p = c.packet;
+  const uint8_t dmac[6] = {0x02, 0, 0, 0, 0, 1};
+  const uint8_t smac[6] = {0x02, 0, 0, 0, 0, 2};
+  p.bytes.assign(dmac, dmac + 6);
+  p.bytes.insert(p.bytes.end(), smac, smac + 6);
+  int taken = 0;
+  uint16_t etype = 0x0800;
+  uint16_t tci[2] = {0, 0};
+  bool stopped = false;
+  for (const auto& t : tags) {
+    p.bytes.push_back(static_cast<uint8_t>(t.first >> 8));
+    p.bytes.push_back(static_cast<uint8_t>(t.first));
+    p.bytes.push_back(static_cast<uint8_t>(t.second >> 8));
+    p.bytes.push_back(static_cast<uint8_t>(t.second));
+    if (stopped) continue;
+    if (taken < 2 && (t.first == 0x8100 || t.first == 0x88A8)) {
+      tci[taken++] = t.second;
+    } else {
+      etype = t.first;
+      stopped = true;
+    }
+  }
+  p.bytes.push_back(0x08);
+  p.bytes.push_back(0x00);
+  const uint8_t ipv4[20] = {0x45, 0, 0, 46, 0x12, 0x34, 0, 0, 64, 17, 0, 0, 10, 0, 0, 1, 10, 1, 0, 1};
+  p.bytes.insert(p.bytes.end(), ipv4, ipv4 + 20);
+  for (int i = 0; i < 8; ++i) p.bytes.push_back(static_cast<uint8_t>(i + 1));
+  while (p.bytes.size() < 64) p.bytes.push_back(0xA5);
+  p.l2_length = 14 + 4 * taken;
+  const int end = 14 + 4 * taken;
+  p.layers.push_back({end, false, [=](Hv& hv) {
+                        for (int i = 0; i < 6; ++i) hv[DEF_HV_OUTER + DEF_L_DMAC + i] = dmac[i];
+                        for (int i = 0; i < 6; ++i) hv[DEF_HV_OUTER + DEF_L_SMAC + i] = smac[i];
+                        hv_put(hv, DEF_HV_OUTER + DEF_L_VLAN0, 2, tci[0]);
+                        hv_put(hv, DEF_HV_OUTER + DEF_L_VLAN1, 2, tci[1]);
+                        hv_put(hv, DEF_HV_OUTER + DEF_L_ETYPE, 2, etype);
+                        hv[DEF_HV_OUTER + DEF_L_L3INFO] = static_cast<uint8_t>(taken << DEF_L3I_VLANS);
+                      }});
+  return c;
+}
 
 void put_v4(uint8_t* field, uint32_t address) {
   for (int i = 0; i < 4; ++i) field[12 + i] = static_cast<uint8_t>(address >> (24 - 8 * i));
@@ -192,7 +241,13 @@ void run_parse_cases(Bench& bench, const std::vector<Case>& cases) {
     }
   }
   for (size_t n = 0; n < cases.size(); ++n) {
-    Frame f = bench.make_frame(cases[n].spec);
+    Frame f;
+    if (cases[n].built) {
+      f.id = bench.next_frame_id++;
+      f.packet = cases[n].packet;
+    } else {
+      f = bench.make_frame(cases[n].spec);
+    }
     if (cases[n].cut > 0) f.packet.bytes.resize(static_cast<size_t>(cases[n].cut));
     bool perr = false;
     const Hv hv = captured(f.packet, &perr);
@@ -327,6 +382,10 @@ std::vector<Case> plain_cases(Bench& bench) {
     s.l2.tci[0] = 0x0FFF;
     cases.push_back({s, 0, "one VLAN tag"});
   }
+  cases.push_back(tagged({{0x8100, 1}, {0x88A8, 2}, {0x8100, 3}}, "a third VLAN tag"));
+  cases.push_back(tagged({{0x9100, 0x0FFF}}, "TPID 0x9100"));
+  cases.push_back(tagged({{0x88A8, 0x0FFF}, {0x9100, 7}}, "TPID 0x9100 inside a tag"));
+
   PacketSpec arp = plain(0, 0);
   arp.l2.vlans = 2;
   arp.l2.tpid[0] = 0x88A8;
@@ -389,6 +448,19 @@ std::vector<Case> plain_cases(Bench& bench) {
   v6ext.ip.frag = 0x0001;
   v6ext.l2.vlans = 1;
   add_cuts(cases, v6ext, "IPv6 destination options and first fragment");
+
+  // IP length fields that end before the L4 header, or claim far more than the frame
+  PacketSpec short_total = plain(4, DEF_L4_TCP);
+  short_total.ip.length_field = 20;
+  cases.push_back({short_total, 0, "IPv4 total length of its header alone"});
+  short_total.length = 300;
+  cases.push_back({short_total, 0, "long frame, IPv4 total length of its header alone"});
+  PacketSpec no_payload = plain(6, DEF_L4_UDP);
+  no_payload.ip.length_field = 0;
+  no_payload.length = 200;
+  cases.push_back({no_payload, 0, "long frame, IPv6 payload length 0"});
+  no_payload.ip.length_field = 0xFFFF;
+  cases.push_back({no_payload, 0, "long frame, IPv6 payload length 65535"});
 
   // Other L4 headers and field extremes
   PacketSpec sctp = plain(6, DEF_L4_SCTP);
@@ -757,56 +829,9 @@ void load_classes(Bench& bench, Instance& in, std::vector<Phase>& phases) {
   }
   d.set_default(0, 5, mark_action(0x5000));
 
-  // Group 6: wildcard order across segments and within one, the last rule searched, a spare
-  // segment and a swap, and exact hits over wildcard hits
-  d.define_group(0, 6, {F_DPORT, F_L4TYPE}, five_tuple(), true);
-  const int last = positions - 1;
-  auto dport_rows = [&](int dport, const Action& a) {
-    return d.rule_rows(0, 6, {pred_value(F_DPORT, static_cast<uint64_t>(dport), 0xFFFF)}, a);
-  };
-  auto dport = [](int value) { return std::vector<Pred>{pred_value(F_DPORT, static_cast<uint64_t>(value), 0xFFFF)}; };
-  const Action a601 = queue_mark(601, 6), a602 = queue_mark(602, 6), a603 = queue_mark(603, 6),
-               a604 = queue_mark(604, 6), a605 = queue_mark(605, 6), a606 = queue_mark(606, 6),
-               a607 = queue_mark(607, 6), a608 = queue_mark(608, 6);
-  placed.push_back({0, 6, 4, 63, dport_rows(7, a601), dport(7), a601});
-  placed.push_back({0, 6, 5, 0, dport_rows(7, a602), dport(7), a602});
-  placed.push_back({0, 6, 5, 1, dport_rows(8, a603), dport(8), a603});
-  placed.push_back({0, 6, 5, 2, dport_rows(8, a604), dport(8), a604});
-  placed.push_back({0, 6, 5, 40, dport_rows(10, a607), dport(10), a607});
-  placed.push_back({0, 6, last, 63, dport_rows(9, a605), dport(9), a605});
-  const std::vector<Pred> udp = {pred_value(F_L4TYPE, DEF_L4_UDP, 0xFF)};
-  placed.push_back({0, 6, 6, 5, d.rule_rows(0, 6, udp, a606), udp, a606});
-  placed.push_back({0, 6, positions, 0, dport_rows(12, a608), {}, a608});
-  d.set_default(0, 6, queue_mark(699, 6));
-
-  // Swap positions 6 and the last searched one, so physical segment 6 is searched last
   std::vector<int> map(static_cast<size_t>(positions + 2));
   for (size_t k = 0; k < map.size(); ++k) map[k] = static_cast<int>(k);
-  for (Placed& p : placed) {
-    if (p.position == 6)
-      p.position = last;
-    else if (p.position == last)
-      p.position = 6;
-  }
-  std::vector<int> physical = map;
-  std::swap(physical[6], physical[static_cast<size_t>(last)]);
-  write_placed(in, placed, physical);
-  d.swap_segments(0, 6, last);
-
-  Action exact_mark;
-  exact_mark.mark_v = true;
-  exact_mark.mark = 0x6EEE;
-  const auto flow = [](uint32_t src, uint16_t sport, uint16_t dport_value, uint8_t proto, int l4) {
-    return std::vector<uint8_t>{1u << DEF_L3I_IPV4, static_cast<uint8_t>(src >> 24), static_cast<uint8_t>(src >> 16),
-                                static_cast<uint8_t>(src >> 8), static_cast<uint8_t>(src), 0x0A, 0x01, 0x00, 0x01,
-                                proto, static_cast<uint8_t>(sport >> 8), static_cast<uint8_t>(sport),
-                                static_cast<uint8_t>(dport_value >> 8), static_cast<uint8_t>(dport_value),
-                                static_cast<uint8_t>(l4)};
-  };
-  d.add_flow(0, 6, flow(0x0A000001, 1234, 7, 6, DEF_L4_TCP), exact_mark);
-  Action drop;
-  drop.fate = DEF_FATE_DROP;
-  d.add_flow(0, 6, flow(0x0A000001, 1234, 13, 17, DEF_L4_UDP), drop);
+  write_placed(in, placed, map);
 
   // Frames of each phase
   auto udp_from = [](uint32_t src, uint16_t sport, uint16_t dport_value) {
@@ -912,6 +937,63 @@ void load_classes(Bench& bench, Instance& in, std::vector<Phase>& phases) {
   bounds.frames.push_back(cut);
   phases.push_back(bounds);
 
+}
+
+// Wildcard order across segments and within one, the last rule searched, a spare segment and a
+// swap, and exact hits over wildcard hits
+void load_order(Instance& in, std::vector<Phase>& phases) {
+  Driver& d = *in.driver;
+  const int positions = in.wc_rules / 64;
+  std::vector<Placed> placed;
+  d.define_group(0, 6, {F_DPORT, F_L4TYPE}, five_tuple(), true);
+  const int last = positions - 1;
+  auto dport_rows = [&](int dport, const Action& a) {
+    return d.rule_rows(0, 6, {pred_value(F_DPORT, static_cast<uint64_t>(dport), 0xFFFF)}, a);
+  };
+  auto dport = [](int value) { return std::vector<Pred>{pred_value(F_DPORT, static_cast<uint64_t>(value), 0xFFFF)}; };
+  const Action a601 = queue_mark(601, 6), a602 = queue_mark(602, 6), a603 = queue_mark(603, 6),
+               a604 = queue_mark(604, 6), a605 = queue_mark(605, 6), a606 = queue_mark(606, 6),
+               a607 = queue_mark(607, 6), a608 = queue_mark(608, 6);
+  placed.push_back({0, 6, 4, 63, dport_rows(7, a601), dport(7), a601});
+  placed.push_back({0, 6, 5, 0, dport_rows(7, a602), dport(7), a602});
+  placed.push_back({0, 6, 5, 1, dport_rows(8, a603), dport(8), a603});
+  placed.push_back({0, 6, 5, 2, dport_rows(8, a604), dport(8), a604});
+  placed.push_back({0, 6, 5, 40, dport_rows(10, a607), dport(10), a607});
+  placed.push_back({0, 6, last, 63, dport_rows(9, a605), dport(9), a605});
+  const std::vector<Pred> udp = {pred_value(F_L4TYPE, DEF_L4_UDP, 0xFF)};
+  placed.push_back({0, 6, 6, 5, d.rule_rows(0, 6, udp, a606), udp, a606});
+  placed.push_back({0, 6, positions, 0, dport_rows(12, a608), {}, a608});
+  d.set_default(0, 6, queue_mark(699, 6));
+
+  // Swap positions 6 and the last searched one, so physical segment 6 is searched last
+  std::vector<int> map(static_cast<size_t>(positions + 2));
+  for (size_t k = 0; k < map.size(); ++k) map[k] = static_cast<int>(k);
+  for (Placed& p : placed) {
+    if (p.position == 6)
+      p.position = last;
+    else if (p.position == last)
+      p.position = 6;
+  }
+  std::vector<int> physical = map;
+  std::swap(physical[6], physical[static_cast<size_t>(last)]);
+  write_placed(in, placed, physical);
+  d.swap_segments(0, 6, last);
+
+  Action exact_mark;
+  exact_mark.mark_v = true;
+  exact_mark.mark = 0x6EEE;
+  const auto flow = [](uint32_t src, uint16_t sport, uint16_t dport_value, uint8_t proto, int l4) {
+    return std::vector<uint8_t>{1u << DEF_L3I_IPV4, static_cast<uint8_t>(src >> 24), static_cast<uint8_t>(src >> 16),
+                                static_cast<uint8_t>(src >> 8), static_cast<uint8_t>(src), 0x0A, 0x01, 0x00, 0x01,
+                                proto, static_cast<uint8_t>(sport >> 8), static_cast<uint8_t>(sport),
+                                static_cast<uint8_t>(dport_value >> 8), static_cast<uint8_t>(dport_value),
+                                static_cast<uint8_t>(l4)};
+  };
+  d.add_flow(0, 6, flow(0x0A000001, 1234, 7, 6, DEF_L4_TCP), exact_mark);
+  Action drop;
+  drop.fate = DEF_FATE_DROP;
+  d.add_flow(0, 6, flow(0x0A000001, 1234, 13, 17, DEF_L4_UDP), drop);
+
   Phase order{6, {}};
   for (int dport_value : {7, 8, 9, 10, 11, 12, 13}) {
     for (int l4 : {DEF_L4_TCP, DEF_L4_UDP}) {
@@ -1008,14 +1090,18 @@ void check_refusals(Bench& bench, Instance& in) {
   spec_status(bench, in, default_with(0, 12, rss), DEF_ST_OK, "RSS context 63");
 }
 
-void test_lookup_classes(Bench& bench) {
+void run_phases(Bench& bench, bool order) {
   bench.power_up();
   std::vector<Phase> phases[2];
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
-    check_refusals(bench, in);
-    load_classes(bench, in, phases[w]);
-    if (w == kReceive) load_jumps(in, phases[w]);
+    if (order) {
+      check_refusals(bench, in);
+      load_order(in, phases[w]);
+      if (w == kReceive) load_jumps(in, phases[w]);
+    } else {
+      load_classes(bench, in, phases[w]);
+    }
     in.driver->flush();
     in.driver->commit(bench.time_ns());
     in.flush_driver();
@@ -1216,7 +1302,9 @@ bool run_lookup_test(Bench& bench, const std::string& name) {
   else if (name == "lookup_parse_tunnel")
     run_parse_cases(bench, tunnel_cases(bench));
   else if (name == "lookup_classes")
-    test_lookup_classes(bench);
+    run_phases(bench, false);
+  else if (name == "lookup_order")
+    run_phases(bench, true);
   else if (name == "lookup_rss")
     test_lookup_rss(bench);
   else
