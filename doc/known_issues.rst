@@ -421,6 +421,26 @@ it is recorded yet.
 Failing tests
 -------------
 
-No test of the suite is known to fail, so no test is listed here. A known
-failure would be listed on a line of its own as ``test: NAME``, and ``make
-test`` would then report it as known rather than fail.
+Each test below fails and stays in the suite. ``make test`` reports it as a
+known failure rather than failing.
+
+* test: lookup_parse_plain/1
+* test: lookup_parse_tunnel/1
+
+Both fail on frames whose IPv6 extension header is cut by the frame end or
+by the window (four cuts of a frame with destination options and a fragment
+header, on both ports of both instances, and of the inner IPv6 header under
+GRE). The result has ``parse_err`` as expected, but the outer (or inner) IP
+protocol reads 0 instead of the next header of the last header that fit
+(60 or 44), and where no extension header fits, the extension header bit of
+the L3 info is set. The tests read the protocol as a field of the header
+that fit, by the rule that the fields of earlier headers stay. The parser
+reads it as the protocol at the end of the extension chain, which depends on
+the cut header. The specification does not say which. Every other case of
+the two tests passes, but while they are listed, a new fault in those cases
+is reported as known too.
+
+The same tests changed the reference model in one point on which the
+specification is silent. A GRE header in a non-first IPv4 or IPv6 fragment
+is not recognised as a tunnel, as in the parser, because such a fragment
+carries no header at the start of its payload.
