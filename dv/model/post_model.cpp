@@ -809,6 +809,7 @@ void PostModel::check_meter_read(const MeterRead& r, std::vector<std::string>* e
             last_meter_config = r.config;
             last_meter_cfg = c.cfg;
             last_meter_state = c.state;
+            if (!r.config) bucket_reads.push_back({r.meter, c.state});
           }
         }
       }

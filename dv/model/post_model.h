@@ -168,6 +168,8 @@ class PostModel {
   bool last_meter_config = false;
   MeterConfig last_meter_cfg;
   MeterState last_meter_state;
+  // Meter and state of every bucket read that matched, in check order
+  std::vector<std::pair<int, MeterState>> bucket_reads;
 
   uint64_t reads_checked = 0;
   uint64_t meter_reads_checked = 0;
