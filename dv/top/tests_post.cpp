@@ -622,6 +622,7 @@ bool run_post_test(Bench& bench, const std::string& name) {
   else if (name == "rss")
     test_rss(bench);
   else
-    return run_length_test(bench, name) || run_meter_test(bench, name);
+    return run_length_test(bench, name) || run_meter_test(bench, name) ||
+           run_meter_edge_test(bench, name);
   return true;
 }

@@ -37,5 +37,6 @@ void print_post(Bench& bench);
 
 bool run_length_test(Bench& bench, const std::string& name);
 bool run_meter_test(Bench& bench, const std::string& name);
+bool run_meter_edge_test(Bench& bench, const std::string& name);
 
 #endif
