@@ -640,8 +640,38 @@ void test_counter_clear_races(Bench& bench) {
 
 const int kPrecolorMeters[2] = {800, 801};  // of ports 0 and 1, the second dropping red
 
+const int kTableRounds = 8;
+
 int dscp_code(const uint32_t* table, int dscp) {
   return static_cast<int>(table[dscp / 16] >> (2 * (dscp % 16))) & 3;
+}
+
+// Codes 0 and 3 both give green
+int dscp_color(const uint32_t* table, int dscp) {
+  const int code = dscp_code(table, dscp);
+  return code == 3 ? 0 : code;
+}
+
+// Write a new color table to one instance and send a frame on each port whose header is accepted
+// exactly 32 cycles after the last B response, with a DSCP whose color the write changed
+void table_round(Bench& bench, Instance& in, uint32_t* table) {
+  uint32_t next[4];
+  for (uint32_t& word : next) word = static_cast<uint32_t>(bench.rng());
+  for (int i = 0; i < 4; ++i) {
+    bench.write(in.which, DFC_REG_DSCP_COLOR(i), next[i]);
+    in.post.dscp_color[i] = next[i];
+  }
+  const uint64_t start = in.axil.b_cycle + DEF_SLOT_FRAME - 1;
+  bench.run(start - 1 - bench.cycle);
+  for (int p = 0; p < 2; ++p) {
+    int dscp = static_cast<int>(bench.rng() % 64);
+    for (int k = 0; k < 64 && dscp_color(table, dscp) == dscp_color(next, dscp); ++k)
+      dscp = (dscp + 1) % 64;
+    in.mac[p].start_at = start;
+    in.send(bench.make_frame(edge_frame(bench, 0, 64, dscp)), p);
+  }
+  for (int i = 0; i < 4; ++i) table[i] = next[i];
+  bench.drain();
 }
 
 // Frames of every outer and inner layout on two color-aware meters whose buckets never run
@@ -721,9 +751,20 @@ void test_meter_precolor_source(Bench& bench) {
   bench.wait_until([&] { return macs_idle(bench); }, 100000, "the frames");
   bench.drain();
 
+  // Rewrite the table right ahead of single frames
+  std::printf("color table rewritten %d times, each followed by frames accepted 32 cycles after "
+              "its last B response\n",
+              kTableRounds);
+  for (int w = 0; w < 2; ++w) bench.inst[w]->on_result = nullptr;
+  for (int w = 0; w < 2; ++w) {
+    uint32_t current[4];
+    for (int i = 0; i < 4; ++i) current[i] = table[i];
+    for (int round = 0; round < kTableRounds; ++round)
+      table_round(bench, *bench.inst[w], current);
+  }
+
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
-    in.on_result = nullptr;
     std::printf("%s: pre-color codes 0 to 3 from the outer DSCP: %llu %llu %llu %llu, %llu "
                 "tunneled frames whose inner DSCP gives another code\n",
                 in.name, static_cast<unsigned long long>(by_code[w][0]),
