@@ -914,6 +914,85 @@ void test_counter_refused_long(Bench& bench) {
   print_post(bench);
 }
 
+// Meter commands back to back
+
+const int kChainedMeter = 258;
+const int kChainRounds = 10;
+
+// Rates near the offered load of one port keep the colors changing
+MeterConfig chained_config(Bench& bench) {
+  const double cir = 2.0 + static_cast<double>(bench.rng() % 160) / 10.0;
+  const uint32_t cbs = 64 + static_cast<uint32_t>(bench.rng() % 3000);
+  return meter(cir, cir * 1.5, cbs, cbs + static_cast<uint32_t>(bench.rng() % 3000),
+               bench.rng() % 2 == 0, bench.rng() % 2 == 0);
+}
+
+// Configurations and reads of one meter and of the meters that differ from it in one index bit
+// go back to back on the ring, while both ports hit the meter and its neighbour at line rate
+void test_meter_command_chain(Bench& bench) {
+  bench.power_up();
+  const int neighbours[3] = {kChainedMeter + 1, kChainedMeter ^ 512, kChainedMeter ^ 2};
+  const std::vector<EdgeMeter> meters = {
+      {"chained", kChainedMeter, chained_config(bench)},
+      {"next index", neighbours[0], chained_config(bench)},
+      {"index bit 9 flipped", neighbours[1], chained_config(bench)},
+      {"index bit 1 flipped", neighbours[2], chained_config(bench)},
+  };
+  for (int w = 0; w < 2; ++w) load_edge_meters(bench, *bench.inst[w], meters);
+  for (int w = 0; w < 2; ++w) wait_ring(bench, *bench.inst[w]);
+  write_dscp_table(bench);
+
+  for (int round = 0; round < kChainRounds; ++round) {
+    std::printf("round %d at cycle %llu: line-rate frames on the chained meter and its "
+                "neighbours, with ten meter commands back to back\n",
+                round, static_cast<unsigned long long>(bench.cycle));
+
+    // Send port 0 to the chained meter, port 1 to it and its neighbours
+    for (int w = 0; w < 2; ++w)
+      for (int p = 0; p < 2; ++p)
+        for (int i = 0; i < 120; ++i) {
+          const int which = p == 0 || i % 2 == 0 ? 0 : 1 + (i / 2) % 3;
+          bench.inst[w]->send(
+              bench.make_frame(edge_frame(bench, which, 64, static_cast<int>(bench.rng() % 64))),
+              p);
+        }
+    bench.run(60);
+
+    // Queue the commands
+    for (int w = 0; w < 2; ++w) {
+      Instance& in = *bench.inst[w];
+      MeterConfig off;
+      issue(bench, in, mtr_config_command(kChainedMeter, chained_config(bench)));
+      read_meter(bench, in, kChainedMeter, false);
+      issue(bench, in, mtr_config_command(neighbours[round % 3], chained_config(bench)));
+      issue(bench, in, mtr_config_command(kChainedMeter, chained_config(bench)));
+      read_meter(bench, in, kChainedMeter, true);
+      read_meter(bench, in, neighbours[round % 3], false);
+      issue(bench, in, mtr_config_command(kChainedMeter, round % 2 ? off : chained_config(bench)));
+      read_meter(bench, in, kChainedMeter, false);
+      issue(bench, in, mtr_config_command(kChainedMeter, chained_config(bench)));
+      read_meter(bench, in, kChainedMeter, false);
+    }
+    bench.wait_until([&] { return macs_idle(bench) && rings_idle(bench); }, 20000,
+                     "the frames and commands");
+    bench.drain();
+  }
+  const std::vector<int> indexes[2] = {meter_indexes(meters), meter_indexes(meters)};
+  read_back_meters(bench, indexes);
+  for (int w = 0; w < 2; ++w) {
+    Instance& in = *bench.inst[w];
+    std::printf("%s: %llu headers met a meter write in flight, at most %zu meter states in doubt\n",
+                in.name, static_cast<unsigned long long>(in.post.written_in_flight),
+                in.post.most_branches);
+    require(bench, in, in.post.written_in_flight >= 20, "20 headers meeting a write in flight");
+    require(bench, in, in.post.colors[DEF_COLOR_GREEN] && in.post.colors[DEF_COLOR_YELLOW] &&
+                           in.post.colors[DEF_COLOR_RED],
+            "every color");
+    bench.check_stats(w);
+  }
+  print_post(bench);
+}
+
 }  // namespace
 
 bool run_meter_edge_test(Bench& bench, const std::string& name) {
@@ -927,6 +1006,8 @@ bool run_meter_edge_test(Bench& bench, const std::string& name) {
     test_meter_precolor_source(bench);
   else if (name == "counter_refused_long")
     test_counter_refused_long(bench);
+  else if (name == "meter_command_chain")
+    test_meter_command_chain(bench);
   else
     return false;
   return true;
