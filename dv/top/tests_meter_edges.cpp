@@ -958,10 +958,12 @@ void test_meter_command_chain(Bench& bench) {
         }
     bench.run(60);
 
-    // Queue the commands
+    // Queue the commands. The disabling write carries color bits, rates and a zero burst, all
+    // of which a disabled meter ignores.
+    MeterConfig off = meter(3.0, 6.0, 0, round % 4 == 1 ? 0 : 5000, true, true);
+    off.enable = false;
     for (int w = 0; w < 2; ++w) {
       Instance& in = *bench.inst[w];
-      MeterConfig off;
       issue(bench, in, mtr_config_command(kChainedMeter, chained_config(bench)));
       read_meter(bench, in, kChainedMeter, false);
       issue(bench, in, mtr_config_command(neighbours[round % 3], chained_config(bench)));
