@@ -14,7 +14,8 @@ floorplan changes (registered reset copies, the registered time bus and the
 registered segment boundary). Rows M1 and M2 concern the two-port RAM built
 from two copies of single-port macros, which behaves as an exact 1R1W RAM
 that returns the old value on a same-cycle read and write (the
-``dfc_ram_1r1w`` proof of ``make formal``).
+``dfc_ram_1r1w`` proof of ``make formal``). Row U1 concerns the early start
+of a wildcard burst behind a commit.
 
 .. list-table::
    :header-rows: 1
@@ -373,3 +374,19 @@ that returns the old value on a same-cycle read and write (the
        synthesis results.
      - ``make synth`` (block area) and the ``cntmtr_rx`` and ``cntmtr_tx``
        layout levels.
+   * - U1
+     - A wildcard burst queued behind a commit may start early, during the
+       commit's drain. The engine queried the visibility of the next
+       command's segment and tested the answer two cycles later against the
+       next command again. When the commit completed in between, the burst
+       had become the head, so the test and the writer start used the command
+       behind it or a stale order slot. The burst then completed OK without
+       being written, and a later burst into visible rules could be written
+       over them at once while its completion said VISIBLE.
+     - high
+     - The early check is dropped when the head completes during its query,
+       and the burst then takes the normal path.
+     - ``burst_behind_commit_sweep`` (seeds 1 to 4 take the burst's last
+       beat 0 to 12 cycles before the commit's completion, on both
+       instances), which failed at 4 cycles before the fix, and the update
+       checker, which fails a writer start while the writer is busy.
