@@ -19,6 +19,7 @@ bool run_ports_test(Bench& bench, const std::string& name);
 bool run_reduced_test(Bench& bench, const std::string& name);
 bool run_lookup_test(Bench& bench, const std::string& name);
 bool run_burst_commit_test(Bench& bench, const std::string& name);
+bool run_update_edge_test(Bench& bench, const std::string& name);
 
 int main(int argc, char** argv) {
   std::string test = "smoke";
@@ -33,7 +34,8 @@ int main(int argc, char** argv) {
   if (!run_test(bench, test) && !run_reset_test(bench, test) && !run_post_test(bench, test) &&
       !run_random_test(bench, test) && !run_fcov_test(bench, test) &&
       !run_ports_test(bench, test) && !run_reduced_test(bench, test) &&
-      !run_lookup_test(bench, test) && !run_burst_commit_test(bench, test)) {
+      !run_lookup_test(bench, test) && !run_burst_commit_test(bench, test) &&
+      !run_update_edge_test(bench, test)) {
     std::printf("unknown test %s\nTEST FAILED\n", test.c_str());
     return 1;
   }

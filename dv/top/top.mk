@@ -15,7 +15,7 @@ TOP_MODEL_SRC := $(addprefix dv/model/,packet.cpp ref_model.cpp post_model.cpp d
 TOP_BENCH_SRC := $(addprefix dv/top/,main.cpp bench.cpp fcov.cpp tests.cpp tests_reset.cpp \
 	tests_post.cpp tests_length.cpp tests_meter.cpp tests_meter_edges.cpp \
 	tests_mover.cpp tests_random.cpp tests_fcov.cpp tests_stress.cpp tests_ports.cpp \
-	tests_reduced.cpp tests_lookup_edges.cpp tests_burst_commit.cpp)
+	tests_reduced.cpp tests_lookup_edges.cpp tests_burst_commit.cpp tests_update_edges.cpp)
 TOP_DEFS_H := $(TOP_BUILD)/dfc_defs.h
 TOP_CXX_OPT ?= -O2
 TOP_X_ASSIGN ?= --x-assign unique
