@@ -806,6 +806,30 @@ void test_update_exact(Bench& bench) {
     d.raw(c);
     expect_status(bench, in, DEF_ST_BAD_ARG, "an insert of a present key with a bad action");
 
+    // Insert keys that differ from a flow's only in bits no lookup key sets
+    Bits base = d.flow_key(0, group, keys[4]);
+    Bits low_nibble = base;
+    low_nibble.set(312, 4, 0xF);
+    Bits high_byte = base;
+    high_byte.set(200, 1, 1);
+    auto exact = [&](int opcode, const Bits& k) {
+      Command e = make_command(opcode, 0, 2, 0);
+      e.beats[0].set_bits(64, k, 0, 192);
+      e.beats[1].set_bits(0, k, 192, 128);
+      e.beats[1].set_bits(128, marked(0x1FF).bits(), 0, 96);
+      d.raw(e);
+    };
+    d.add_flow(0, group, keys[4], marked(0x140));
+    exact(DEF_OP_EX_INSERT, low_nibble);
+    expect_status(bench, in, DEF_ST_OK, "a key that differs in the low nibble of byte 39");
+    exact(DEF_OP_EX_INSERT, high_byte);
+    expect_status(bench, in, DEF_ST_OK, "a key that differs in byte 25");
+    exact(DEF_OP_EX_INSERT, low_nibble);
+    expect_status(bench, in, DEF_ST_EXISTS, "a second insert of a key with the low nibble set");
+    exact(DEF_OP_EX_DELETE, high_byte);
+    exact(DEF_OP_EX_DELETE, high_byte);
+    expect_status(bench, in, DEF_ST_MISSING, "a second delete of a key with byte 25 set");
+
     // Reinsert an uncommitted key
     d.add_flow(0, group, keys[3], marked(0x130));
     d.delete_flow(0, group, keys[3]);
