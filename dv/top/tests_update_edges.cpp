@@ -284,8 +284,7 @@ void test_update_framing(Bench& bench) {
     const int segments = in.wc_rules / 64 + 2;
     Command c;
 
-    // Send a NOP of 257 beats
-    // An 8-bit beat counter would wrap to 1 on its tlast, so the count must not wrap.
+    // Send a NOP of 257 beats, where an 8-bit beat count would wrap to 1
     c = raw_command(DEF_OP_NOP, 0, 1, 257);
     d.raw(c);
     expect_status(bench, in, DEF_ST_BAD_BEATS, "a NOP of 257 beats");
@@ -440,8 +439,29 @@ void test_update_framing(Bench& bench) {
     d.swap_segments(stage, segments - 1, segments - 2);
     std::swap(wc[w].map[segments - 1], wc[w].map[segments - 2]);
 
+    // Set reserved header and action bits on a default and on burst actions
+    {
+      Action a = marked(0xD01);
+      a.edit_v = true;
+      a.edit = 0xFFF;
+      c = raw_command(DEF_OP_DEFAULT, stage, 1, 1);
+      c.beats[0].set(34, 30, 0x2AAAAAAA);
+      c.beats[0].set(DEF_CMD_GROUP, 4, group);
+      c.beats[0].set_bits(DEF_CMD_DEF_ACTION, a.bits(), 0, 96);
+      c.beats[0].set(DEF_CMD_DEF_ACTION + 93, 3, 7);
+      d.raw(c);
+      expect_status(bench, in, DEF_ST_OK, "a default with reserved bits set");
+      d.shadow.stages[stage][group].default_action = a;
+    }
+
     // Add good rules and commit
-    send_burst(in, wc[w], 0, 8, port_rules(0x3008, 8, 0x308));
+    const std::vector<std::pair<Pred, Action>> good = port_rules(0x3008, 8, 0x308);
+    c = burst_command(d, wc[w], 0, 8, good);
+    for (int r = 0; r < 8; ++r) c.beats[2 * r + 2].set(93, 3, static_cast<uint64_t>(r));
+    d.raw(c);
+    expect_status(bench, in, DEF_ST_OK, "a burst whose actions have reserved bits set");
+    for (int r = 0; r < 8; ++r) wc[w].add(0, 8 + r, good[r].first, good[r].second);
+    wc[w].publish(d);
     d.commit(ns_ahead(bench, 400));
     in.flush_driver();
     std::printf("%s: %zu commands queued\n", in.name, in.ring.queue.size());
