@@ -69,158 +69,372 @@ with an error exit or prints no ``TEST PASSED`` line.
 Top-level tests
 ---------------
 
-================  ===============================================================
-Test              What it covers
-================  ===============================================================
-smoke             Registers, a NOP, the default pass of both instances, one rule
-                  of each kind.
-line_rate         64-byte GRE and IPv6 traffic on both ports of both instances at
-                  line rate while commands keep the update slots busy. Measures
-                  Mpps, overflows, accept-to-result latency (exactly L) and frame
-                  start to result (at most L + 4).
-burst_rate        64-rule bursts under full traffic, back to back and with a
-                  commit after each. Measures rules per second. The receive
-                  instance takes fourteen bursts in each of two stages, and
-                  ``+inst=tx`` splits the transmit stage's free segments over
-                  the two phases.
-commit_edge       Commit times equal to a packet's timestamp and just below it on
-                  both ports. Each packet's epoch follows its own timestamp.
-cmd_errors        Every error status with back-pressure on the completions, and
-                  meter writes and reads of indexes 1,024 and above, after
-                  which the meters they would alias read unconfigured.
-frame_errors      Frame errors, runts, parse errors and long frames.
-overflow          Queue overflow by overdriving a port.
-reset_rx,         Each instance's reset alone in mid-traffic and mid-command
-reset_tx          while the other runs on, with a frame and a command in the
-                  first cycle after reset.
-reset_pulse_rx,   A one-cycle reset of one instance in mid-traffic, with a frame
-reset_pulse_tx    across it on each port, a command cut between its beats,
-                  commands and completions waiting, and an AXI4-Lite read and
-                  write without their responses. In the first cycle after it a
-                  frame starts on each port, and a command beat, a read and a
-                  write are taken. Results, completions, responses, registers,
-                  statistics and a counter show only what came after the
-                  reset, a stash that held five flows reads empty in the first
-                  reads, the meters and the RSS context read unconfigured, no
-                  ready or valid of the instance is high during the reset, and
-                  the other instance runs on with its own register requests
-                  across it.
-reset_long_rx,    As ``reset_pulse``, with a reset of 70 to 129 cycles while the
-reset_long_tx     taps keep sending frames up to its last cycle.
-exact_stash       Exact flows that share both buckets, so the stash fills.
-exact_displace    Inserts whose two buckets are full but which the mover places
-                  by displacement, with lookups of the moved flow and the key.
-exact_path8       On both instances, an insert whose displacement path is
-                  exactly eight moves, with the moved flows looked up in every
-                  slot of both ports from before the search until after the
-                  last move. Then an insert that would need a ninth move goes to
-                  the stash, the stash fills, and one more insert is refused
-                  with every earlier flow still hitting with its own action.
-exact_paths       On both instances, inserts whose displacement paths are
-                  exactly five, six and seven moves, each held to a plan made
-                  from the search order of the specification. The receive
-                  instance builds them in stages 0, 1 and 2, reached through
-                  defaults that jump, and the transmit instance in its one
-                  stage. While each insert runs, one moved flow is looked up
-                  alone in every slot of port 0, and the others and the new
-                  key in every slot of port 1. Deletes then report each moved
-                  flow's new place. ``+moves=N`` runs one length in stage 0.
-exact_fill        Seeded random flows to 95% of an instance's exact places
-                  (transmit in the suite, ``+inst=rx`` for receive) with no
-                  refusal and the stash never over 16, and flows looked up on
-                  every slot while the mover displaces them.
-stash_retry       Stash full, refusal, delete, refusal again before the commit,
-                  commit and a successful retry.
-stash_stages      Keys that share both buckets in every stage, inserted with the
-                  stages interleaved until every stash is full (64 entries in
-                  the receive instance), then refusals, deletes of stash
-                  entries and ways that differ by stage, retries before and
-                  after the commit and the move back, with ``STASH_STAGE``,
-                  ``STASH_USED`` and ``EX_REFUSED`` read after every stash entry
-                  and each later step under traffic.
-jumps             A rule set that reaches every stage through jumps and defaults.
-seg_replace       A rule replaced at its own priority by writing a spare segment
-                  and swapping it in with one commit, under traffic.
-burst_behind\_    A delete, a commit and a burst into the same rules queued back
-commit            to back, and the same burst sent after the commit.
-power_on          Power-on reset from random state, and frames in the first
-                  cycle after reset on every tap.
-commit_both\_     Commit times with headers stamped T - 1 and T on different
-ports_below       ports, accepted in either order.
-counters_meters   Every packet on one counter and one meter at line rate, A, B,
-                  A patterns, counter and meter reads under traffic, reads with
-                  and without clear, the slow committed bucket case and a
-                  backward step of the time bus. Both halves of every meter are
-                  read back at the end, and read unconfigured after a reset of
-                  the receive instance.
-meter_config\_    On both instances, a meter written and then read while 64-byte
-time              frames on both ports reach it, so headers fall on both sides
-                  of the write's slot with timestamps a few ns from the meter
-                  time it sets. The writes alternate a meter that turns red
-                  within a few frames with one that stays green, and every
-                  fourth disables the meter. Colors and both halves of every
-                  read are checked against the model, and each instance must
-                  color headers stamped within 10 ns of a write's time.
-meter_hammer      Every header of both ports on one meter at line rate, then
-                  port 0 on meter A and port 1 on meter B, then A or B at
-                  random, so a meter is charged in back-to-back cycles and two
-                  cycles apart with the other meter between. Rates and burst
-                  sizes keep the buckets near empty or at their cap, with caps
-                  equal to common frame lengths, color-blind and color-aware,
-                  drop red on and off. Every other round adds long frames whose
-                  differences are charged while the other port charges the same
-                  meter. Both meters are written and read under the traffic,
-                  and both halves of each are read back at the end. The test
-                  fails unless each instance reaches 1,000 back-to-back
-                  headers, 500 A, B, A patterns and 20 turns each way between
-                  green and yellow and between yellow and red.
-rss               RSS contexts, hash types, inner and outer tuples and the
-                  indirection tables.
-length_true       Frames longer than the window whose IP length understates
-                  them must be counted and charged their true length. The
-                  buckets are read after each frame's charge.
-length_limits     Frames of 128 and 129 bytes of every length kind, non-IP and
-                  9,000-byte frames, frames saturated at 16,383 bytes, error
-                  flags after the window, long frames on both ports at once,
-                  and a sweep of the tlast across the 12-cycle lead. The
-                  buckets are read after each charge, and each meter and
-                  counter is read back at the end.
-length_line_rate  Long frames of random length and length kind back to back at
-                  line rate on one counter and one meter whose colors change,
-                  with counter and meter reads and clears, then long frames
-                  beside 64-byte frames on one meter with a counter read in
-                  every update slot and a meter read in every third, so reads
-                  and colors meet held updates in doubt.
-length_reset      Each instance reset while two updates are held, with tlast
-                  in and after the reset, a long frame in the first cycle after
-                  it, counters read 0, meters read unconfigured, and long
-                  frames again.
-length_overdrive  Runs of one-beat frames that fill the header queues, each
-                  followed by three-beat frames back to back on every port, so
-                  headers that owe an end report wait behind a full queue.
-random_policy     A random policy and random commands under line-rate traffic on
-                  both ports of both instances, described below.
-proto_v6_vxlan    TCP inside IPv6 VXLAN over IPv6, whose inner TCP header ends
-                  past the window, beside frames that differ in one point
-                  (an outer IPv4 header, UDP or ICMPv6 inside, an outer VLAN
-                  tag), with exact flows, rules and RSS over the inner tuple.
-tunnel_ports      VXLAN, GENEVE and GTP-U on their reset ports, on moved ports,
-                  on ports written by their low byte alone and on their reset
-                  ports again, with plain UDP on every port that a tunnel has
-                  left or will take. GRE with and without its key and checksum.
-keep_window       On every tap at line rate, frames whose first or second beat is
-                  partly kept or has ``tkeep`` holes and is not last, which are
-                  frame errors, beside frames with ``tuser`` in the window, partly
-                  kept last beats, a partly kept third beat and whole beats.
-                  Some frames leave a gap after their first beat.
-                  Every frame hits a rule with a counter and a meter of its port.
-                  The beats on the taps, the results, the counters, the
-                  statistics and the interrupt bits are checked against the
-                  frames sent, and both halves of each meter and of one never
-                  configured are read back at the end.
-update_stress     Every kind of command to every stage, back to back in every
-                  order on both rings under line-rate traffic, described below.
-================  ===============================================================
+=========================  ===============================================================
+Test                       What it covers
+=========================  ===============================================================
+smoke                      Registers, a NOP, the default pass of both instances, one rule
+                           of each kind.
+line_rate                  64-byte GRE and IPv6 traffic on both ports of both instances at
+                           line rate while commands keep the update slots busy. Measures
+                           Mpps, overflows, accept-to-result latency (exactly L) and frame
+                           start to result (at most L + 4).
+burst_rate                 64-rule bursts under full traffic, back to back and with a
+                           commit after each. Measures rules per second. The receive
+                           instance takes fourteen bursts in each of two stages, and
+                           ``+inst=tx`` splits the transmit stage's free segments over
+                           the two phases.
+commit_edge                Commit times equal to a packet's timestamp and just below it on
+                           both ports. Each packet's epoch follows its own timestamp.
+cmd_errors                 Every error status with back-pressure on the completions, and
+                           meter writes and reads of indexes 1,024 and above, after
+                           which the meters they would alias read unconfigured.
+frame_errors               Frame errors, runts, parse errors and long frames.
+overflow                   Queue overflow by overdriving a port.
+reset_rx,                  Each instance's reset alone in mid-traffic and mid-command
+reset_tx                   while the other runs on, with a frame and a command in the
+                           first cycle after reset.
+reset_pulse_rx,            A one-cycle reset of one instance in mid-traffic, with a frame
+reset_pulse_tx             across it on each port, a command cut between its beats,
+                           commands and completions waiting, and an AXI4-Lite read and
+                           write without their responses. In the first cycle after it a
+                           frame starts on each port, and a command beat, a read and a
+                           write are taken. Results, completions, responses, registers,
+                           statistics and a counter show only what came after the
+                           reset, a stash that held five flows reads empty in the first
+                           reads, the meters and the RSS context read unconfigured, no
+                           ready or valid of the instance is high during the reset, and
+                           the other instance runs on with its own register requests
+                           across it.
+reset_long_rx,             As ``reset_pulse``, with a reset of 70 to 129 cycles while the
+reset_long_tx              taps keep sending frames up to its last cycle.
+exact_stash                Exact flows that share both buckets, so the stash fills.
+exact_displace             Inserts whose two buckets are full but which the mover places
+                           by displacement, with lookups of the moved flow and the key.
+exact_path8                On both instances, an insert whose displacement path is
+                           exactly eight moves, with the moved flows looked up in every
+                           slot of both ports from before the search until after the
+                           last move. Then an insert that would need a ninth move goes to
+                           the stash, the stash fills, and one more insert is refused
+                           with every earlier flow still hitting with its own action.
+exact_paths                On both instances, inserts whose displacement paths are
+                           exactly five, six and seven moves, each held to a plan made
+                           from the search order of the specification. The receive
+                           instance builds them in stages 0, 1 and 2, reached through
+                           defaults that jump, and the transmit instance in its one
+                           stage. While each insert runs, one moved flow is looked up
+                           alone in every slot of port 0, and the others and the new
+                           key in every slot of port 1. Deletes then report each moved
+                           flow's new place. ``+moves=N`` runs one length in stage 0.
+exact_fill                 Seeded random flows to 95% of an instance's exact places
+                           (transmit in the suite, ``+inst=rx`` for receive) with no
+                           refusal and the stash never over 16, and flows looked up on
+                           every slot while the mover displaces them.
+stash_retry                Stash full, refusal, delete, refusal again before the commit,
+                           commit and a successful retry.
+stash_stages               Keys that share both buckets in every stage, inserted with the
+                           stages interleaved until every stash is full (64 entries in
+                           the receive instance), then refusals, deletes of stash
+                           entries and ways that differ by stage, retries before and
+                           after the commit and the move back, with ``STASH_STAGE``,
+                           ``STASH_USED`` and ``EX_REFUSED`` read after every stash entry
+                           and each later step under traffic.
+jumps                      A rule set that reaches every stage through jumps and defaults.
+seg_replace                A rule replaced at its own priority by writing a spare segment
+                           and swapping it in with one commit, under traffic.
+burst_behind_commit        A delete, a commit and a burst into the same rules queued back
+                           to back, and the same burst sent after the commit.
+burst_behind_commit_sweep  On both instances, bursts P and Q and a NOP, then a commit 2 us
+                           ahead, a four-rule burst B into unwritten rules and a one-rule
+                           burst C over a rule of Q. B's last beat is held until k cycles
+                           before the commit's completion, whose cycle a first run
+                           measures. The commit and B must complete OK and C VISIBLE,
+                           frames must hit P and Q but not B until a second commit and B
+                           after it, a repeated B must be refused VISIBLE and a delete of
+                           B must succeed. The test fails when B's last beat misses its
+                           cycle. Seeds 1 to 4 take k from 0 to 3, 4 to 6, 7 to 9 and 10
+                           to 12.
+power_on                   Power-on reset from random state, and frames in the first
+                           cycle after reset on every tap.
+commit_both_ports_below    Commit times with headers stamped T - 1 and T on different
+                           ports, accepted in either order.
+counters_meters            Every packet on one counter and one meter at line rate, A, B,
+                           A patterns, counter and meter reads under traffic, reads with
+                           and without clear, the slow committed bucket case and a
+                           backward step of the time bus. Both halves of every meter are
+                           read back at the end, and read unconfigured after a reset of
+                           the receive instance.
+meter_config_time          On both instances, a meter written and then read while 64-byte
+                           frames on both ports reach it, so headers fall on both sides
+                           of the write's slot with timestamps a few ns from the meter
+                           time it sets. The writes alternate a meter that turns red
+                           within a few frames with one that stays green, and every
+                           fourth disables the meter. Colors and both halves of every
+                           read are checked against the model, and each instance must
+                           color headers stamped within 10 ns of a write's time.
+meter_hammer               Every header of both ports on one meter at line rate, then
+                           port 0 on meter A and port 1 on meter B, then A or B at
+                           random, so a meter is charged in back-to-back cycles and two
+                           cycles apart with the other meter between. Rates and burst
+                           sizes keep the buckets near empty or at their cap, with caps
+                           equal to common frame lengths, color-blind and color-aware,
+                           drop red on and off. Every other round adds long frames whose
+                           differences are charged while the other port charges the same
+                           meter. Both meters are written and read under the traffic,
+                           and both halves of each are read back at the end. The test
+                           fails unless each instance reaches 1,000 back-to-back
+                           headers, 500 A, B, A patterns and 20 turns each way between
+                           green and yellow and between yellow and red.
+rss                        RSS contexts, hash types, inner and outer tuples and the
+                           indirection tables.
+length_true                Frames longer than the window whose IP length understates
+                           them must be counted and charged their true length. The
+                           buckets are read after each frame's charge.
+length_limits              Frames of 128 and 129 bytes of every length kind, non-IP and
+                           9,000-byte frames, frames saturated at 16,383 bytes, error
+                           flags after the window, long frames on both ports at once,
+                           and a sweep of the tlast across the 12-cycle lead. The
+                           buckets are read after each charge, and each meter and
+                           counter is read back at the end.
+length_line_rate           Long frames of random length and length kind back to back at
+                           line rate on one counter and one meter whose colors change,
+                           with counter and meter reads and clears, then long frames
+                           beside 64-byte frames on one meter with a counter read in
+                           every update slot and a meter read in every third, so reads
+                           and colors meet held updates in doubt.
+length_reset               Each instance reset while two updates are held, with tlast
+                           in and after the reset, a long frame in the first cycle after
+                           it, counters read 0, meters read unconfigured, and long
+                           frames again.
+length_overdrive           Runs of one-beat frames that fill the header queues, each
+                           followed by three-beat frames back to back on every port, so
+                           headers that owe an end report wait behind a full queue.
+random_policy              A random policy and random commands under line-rate traffic on
+                           both ports of both instances, described below.
+proto_v6_vxlan             TCP inside IPv6 VXLAN over IPv6, whose inner TCP header ends
+                           past the window, beside frames that differ in one point
+                           (an outer IPv4 header, UDP or ICMPv6 inside, an outer VLAN
+                           tag), with exact flows, rules and RSS over the inner tuple.
+tunnel_ports               VXLAN, GENEVE and GTP-U on their reset ports, on moved ports,
+                           on ports written by their low byte alone and on their reset
+                           ports again, with plain UDP on every port that a tunnel has
+                           left or will take. GRE with and without its key and checksum.
+keep_window                On every tap at line rate, frames whose first or second beat is
+                           partly kept or has ``tkeep`` holes and is not last, which are
+                           frame errors, beside frames with ``tuser`` in the window, partly
+                           kept last beats, a partly kept third beat and whole beats.
+                           Some frames leave a gap after their first beat.
+                           Every frame hits a rule with a counter and a meter of its port.
+                           The beats on the taps, the results, the counters, the
+                           statistics and the interrupt bits are checked against the
+                           frames sent, and both halves of each meter and of one never
+                           configured are read back at the end.
+update_stress              Every kind of command to every stage, back to back in every
+                           order on both rings under line-rate traffic, described below.
+lookup_parse_plain         Frames without a tunnel on both ports of both instances, at
+                           line rate and then back to back with port 0 overdriven: VLAN
+                           tags in every order of TPIDs 0x8100 and 0x88A8, a third tag and
+                           TPID 0x9100, ARP, IPv4 options up to IHL 15, IHL below 5, a
+                           version that differs from the EtherType, IPv4 fragments, IPv6
+                           extension header chains and fragment headers, IP lengths that
+                           end before L4 or pass the frame, SCTP, ICMP and other
+                           protocols. Some frames are cut at every layer end inside the
+                           window and one byte before it, and others end a layer at bytes
+                           127 to 130. Each case is held by exact flows keyed on every
+                           parsed field (outer fields in receive stage 0, inner fields in
+                           stage 2, one template on transmit), so a wrong field falls to a
+                           group default, which fails the test.
+lookup_parse_tunnel        As ``lookup_parse_plain``, with tunnel frames: VXLAN with inner
+                           VLAN tags, inner ARP, the VXLAN port inside VXLAN, IPv4
+                           fragments and IHL 15, GRE with and without its checksum and
+                           key, with inner IHL 15 and inner IPv6 extension headers, after
+                           IPv6 extension headers and in a non-first fragment, GENEVE with
+                           0 to 63 option words, and GTP-U with its optional fields and
+                           one to three extension headers. Frames are cut at their layer
+                           ends and end layers at the window as in ``lookup_parse_plain``.
+lookup_classes             On both instances, stage 0 groups that match on class codes:
+                           IPv4 source prefixes from /0 to /32 and IPv6 ones from /0 to
+                           /128, with a repeated IPv4 /16 entry that never wins its tie
+                           with the lower entry, tunnel ID and tunnel destination
+                           prefixes, outer and inner DSCP, inner EtherType and protocol,
+                           and port ranges at their bounds, overlapping and in entry 15.
+                           Frames on both sides of each prefix and range edge, plain and
+                           tunneled, are sent group by group on both ports.
+lookup_order               On both instances, wildcard priority across segments and within
+                           one, a rule in a segment swapped to the last searched position,
+                           a rule in a spare that must not hit, and exact flows (one of
+                           them a drop) that win over wildcard hits. The receive instance
+                           also jumps through every stage with drops, edits and an exact
+                           flow in stage 3. Defaults that jump to their own stage,
+                           backwards, from the last stage or past the transmit stage, a
+                           default of transmit stage 1 and RSS context 64 must be BAD_ARG,
+                           and a profile of no fields and RSS context 63 must be OK.
+lookup_rss                 On both instances, RSS contexts 0 and 60 to 63 with IPv4, IPv6,
+                           L4 and inner hash types, whole indirection tables in contexts 0
+                           and 63 and their first and last blocks in the others. Rules
+                           pick the context by source port, and on the receive instance
+                           two of them jump to later stages that pick another context or a
+                           queue. Frames of every tuple kind, tunneled and cut by the
+                           window, and frames whose hash reaches entries 0 and 127 of
+                           contexts 0 and 63 are sent twice, the second time while both
+                           ends of context 63's table are rewritten. A hash type with bit
+                           4 set and an indirection block at entry 113 must be BAD_ARG.
+meter_time_limits          On both instances, six meters at the limits of their fields
+                           (zero rates, a zero committed rate, rates of one step, 128
+                           bytes/ns with the largest bursts, peak rate only, and
+                           color-aware with the largest fields), with the time bus at a
+                           PTP time late in 2025. After 33 frames of 9,000 bytes draw the
+                           one-step meter down, batches of 64-byte frames in every
+                           pre-color reach every meter, with the time bus stepped between
+                           batches by 2^25 to 2^62 ns (2^40 - 1, 2^40 and 2^40 + 1 among
+                           them), back by 1,000 ns and 1 ns, and past 2^63 ns. The buckets
+                           are read after every batch. Every frame must have a result, and
+                           every color must be seen.
+meter_cap_charges          On both instances, meters at their largest rates and bursts
+                           (one peak only, one color-aware) and one with a fast refill. A
+                           long frame of each length kind (IP length overstated, 65,535,
+                           understated, and non-IP) on port 0 is colored with its
+                           estimate, and 64-byte frames on port 1 refill its meter to the
+                           caps before the difference is charged at tlast. The buckets are
+                           read after each charge. Further rounds write a smaller
+                           configuration or disable the meter between a header and its
+                           charge. Each instance must hold 19 updates to tlast and charge
+                           18 differences, at least one of them larger than the tokens.
+counter_clear_races        Counter 4,095 of every receive bank, reached through jumps, a
+                           rule that skips to stage 3 and a drop in stage 1, and of
+                           transmit banks 0 and 3, with one meter. Long and 64-byte frames
+                           run on both ports at line rate, the long ones in step, while
+                           250 counter reads per instance are queued back to back, three
+                           in four with clear, with meter reads among them. The packets
+                           and bytes read with clear, final clears included, must equal
+                           exactly those of the results, so no update is lost or counted
+                           twice across a clear. Each instance must hold an update to
+                           tlast, read a counter with a held update in doubt and charge a
+                           meter difference.
+meter_precolor_source      On both instances, two color-aware meters whose buckets never
+                           run short, the second dropping red, and a random DSCP color
+                           table whose entry 0 is red. Each port carries 300 frames of
+                           random layouts (tunnels, VLAN tags, IPv4 options, non-IP and
+                           malformed IPv4) with random outer and inner DSCP, and each
+                           color must follow the outer DSCP. The table is then rewritten
+                           eight times, each time followed by a frame on each port,
+                           accepted 32 cycles after the write's last response, with a DSCP
+                           whose color the write changed. Every code of the table, 50
+                           tunneled frames whose inner DSCP gives another code and a red
+                           drop must be seen.
+counter_refused_long       One counter and one meter for every header. Twenty runs of 6 to
+                           25 frames of 64 bytes, each run followed by a long frame of a
+                           random length kind, are sent unpaced on every port. Each run
+                           starts at slot position 0, so the long header meets the full
+                           queue at a different position in each run. The counter read
+                           with clear must hold exactly the frames that got a result, so a
+                           refused long frame changes nothing at its tlast and an accepted
+                           one is counted once. Each instance must refuse at least 2 long
+                           frames, accept at least 4 and hold an update to tlast.
+meter_command_chain        Ten rounds on both instances of 64-byte frames at line rate,
+                           port 0 on meter 258 and port 1 on it and on three neighbours
+                           (259, 770 and 256), while ten meter commands go back to back:
+                           random configurations near the offered load, reads of either
+                           half of 258 and of a neighbour, and in every other round a
+                           disabling write with color bits, rates and a zero burst set. At
+                           least 20 headers must meet a write in flight, and every color
+                           must be seen.
+update_framing             On both instances, commands that break the framing or sit at
+                           argument limits: NOPs of 257 beats and of a count of 0, unknown
+                           opcodes, bursts that are too long, cut, miscounted, over 64
+                           rules, of 64 rules from rule 1 or past the last segment,
+                           commands to stages that the instance lacks, a delete of eight
+                           visible rules and a missing one, tags 0x8000 and 0xFFFF,
+                           reserved header and action bits set, and the last entry, byte
+                           or value of ranges, prefixes, profiles, queues and RSS
+                           contexts. Where the test states a status from the
+                           specification, among them BAD_ARG before VISIBLE and BAD_BEATS
+                           before BAD_ARG, the model must agree. Good rules are then
+                           committed and looked up.
+update_bursts              In receive stage 2 and the transmit stage, bursts of 1, 2, 17
+                           and 64 rules at segment edges, overlapping bursts (VISIBLE), a
+                           burst cut after two rules, a burst whose last action jumps
+                           back, a burst over a rule deleted before the commit (VISIBLE)
+                           and a second delete of one rule (MISSING). Overlapping bursts
+                           queued behind a commit must then see each other in command
+                           order, although the first is visible only after the copy.
+update_commits             Each stage of one group sets its own result field, so a header
+                           that mixes epochs shows. A new epoch is written in every stage
+                           (flows, defaults and a burst into a spare that is swapped in)
+                           and committed at a frame's timestamp and 1 ns later, back to
+                           back, with frames stamped at the first time on both ports.
+                           Every header issued before the first completion must have the
+                           epoch that its timestamp gives. Two commits in the past back to
+                           back and a commit followed by one with an earlier time come
+                           next.
+update_exact               Duplicate inserts (EXISTS), deletes of missing keys (MISSING),
+                           deletes and reinserts of one key before a commit, a delete with
+                           a bad action (OK) and an insert of a present key with one
+                           (BAD_ARG), and keys that differ from a flow only in bits that
+                           no lookup key sets. Keys that share both buckets then fill the
+                           ways and the stash, with duplicates in a way and in the stash,
+                           STASH_FULL before the commit that frees a place and OK after
+                           it, and deletes of the keys that the move back placed.
+update_backpressure        Forty mixed commands and a commit queued with ``m_cpl_tready``
+                           low, where the block must take commands but give no completion,
+                           then completions taken in one cycle in two, then 90 commands of
+                           one to three beats back to back with every completion taken,
+                           none of which may be lost.
+update_reset_armed         On each instance in turn, a commit armed on both instances,
+                           then a 64-rule burst cut by a reset of four cycles after its
+                           seventh beat, while the other instance runs on and its commit
+                           completes. After the cancelled commit's time ``COMMITS`` must
+                           read 0, and new rules, commits and port settings must take
+                           effect.
+update_commit_capture      A commit whose time falls while a frame stamped before it waits
+                           150 cycles for its second beat on port 0, with port 1
+                           overdriven so that its queue stays full. Every header stamped
+                           before the commit time must keep the old epoch, and the commit
+                           must complete no sooner than L cycles after the waiting frame's
+                           header is issued.
+update_commit_time         The time bus is stepped to 3,000 ns below 2^32 ns, and a commit
+                           just past 2^32 ns must complete. Commits at 2^63 ns (receive)
+                           and 2^64 - 1 ns (transmit) must still wait 1,500 cycles later,
+                           with ``COMMITS`` at 2, and a reset then cancels them before a
+                           new commit.
+update_burst_banks         In receive stage 3 and the transmit stage, a 64-rule burst,
+                           one-rule bursts at both ends of a segment, a second 64-rule
+                           burst, one cut at beat 100 (BAD_BEATS), a 17-rule burst up to
+                           rule 63, a 64-rule burst over the first (VISIBLE), one whose
+                           last action jumps back (BAD_ARG) and a 47-rule burst, queued
+                           back to back before one commit.
+update_burst_copy          A commit about 0.3 us ahead with three 64-rule bursts queued
+                           behind it, two into unwritten segments, which run while the
+                           commit waits, and one into a segment whose rules were deleted
+                           ahead of the commit, then a default. A later commit makes the
+                           bursts visible.
+update_commit_behind       Two rounds of a default, two 64-rule bursts and a commit (at
+                           time 0, then at the present time) queued back to back. No
+                           header issued before the second burst completes may have the
+                           new epoch.
+update_burst_pending       A 64-rule burst behind a commit that still waits, a delete of
+                           half its rules and a burst into them, which must both be OK,
+                           then a commit, a 64-rule burst, a commit, a 64-rule burst and a
+                           commit back to back.
+update_exact_moves         Keys chosen by their buckets, so that an insert of x finds both
+                           its buckets full with one free place a move away. The entry in
+                           the first way of x's table-0 bucket is deleted and x inserted,
+                           so the mover moves a deleted entry, and the deleted key is
+                           inserted again. A second delete and an insert of y, which
+                           shares x's buckets, follow before the commit, and the keys are
+                           then deleted wherever the moves left them. The test's bucket
+                           search is checked against the model's hash.
+update_segment_order       Rules on the same ports at a higher index in earlier segments
+                           (0, 1 and 2) and in a spare, then six segment swaps in pairs,
+                           one of them with the spare, each pair followed by a commit 300
+                           cycles ahead, so the searched positions are reordered within
+                           one epoch and across commits.
+=========================  ===============================================================
+
+The tests from ``update_framing`` on keep line-rate frames on every tap
+while they send their commands. ``lookup_parse_plain`` and
+``lookup_parse_tunnel`` fail on frames whose IPv6 extension header is cut,
+on which the parser and the tests read the IP protocol differently, so both
+are listed as known failures in :doc:`known_issues` (Failing tests).
 
 Random policy
 -------------
