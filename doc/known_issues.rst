@@ -161,10 +161,10 @@ Tests and models
   are written as constants in its checker (for example 4 on the update bus and
   L - 8 on the lookup path), counted from the units in front of it. A change
   of those units' depths leaves the bound stale without any failure.
-* No top-level test resets an instance while a commit is armed, and the
-  reset tests always cut their command after two beats. ``irq`` is checked
-  only in ``cmd_errors``, and the commit completion only against a lower
-  bound of L cycles after the switch.
+* ``irq`` is checked only in ``cmd_errors``. The commit completion is
+  checked against a lower bound of L cycles after the switch, and
+  ``update_commit_time`` checks that a commit whose time never comes does
+  not complete.
 * ``length_true`` holds no charge at ``tlast`` any more, because with L of 64
   and 34 every long frame of the test has ended by the time its header is
   looked up. ``length_limits`` and ``length_line_rate`` read back held
@@ -219,8 +219,9 @@ Tests and models
   tests cover the charges.
 * ``random_policy`` writes 5 or 6 named meters per instance under traffic,
   and 0 to 28 headers meet one of those writes in flight. ``update_stress``
-  writes 12 to 17, met by 2 to 33 headers. ``meter_config_time`` is the
-  directed test of headers near a meter write.
+  writes 12 to 17, met by 2 to 33 headers. ``meter_config_time`` and
+  ``meter_command_chain`` are the directed tests of headers near a meter
+  write, the second with at least 20 such headers per instance.
 * ``update_stress`` writes and deletes LPM and range entries only in tables
   that no template of its policy selects, because the driver model expands a
   rule's class codes once, when it is written. These writes are checked by
