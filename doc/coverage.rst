@@ -84,8 +84,8 @@ Harness, first build                  16 min 39 s with four jobs (commit c58cd1c
 Harness, after RTL changes            13 min 36 s with three jobs, 1.7 GB at the
                                       peak of the whole run (commit 8663675)
 Harness, earlier grouped build        about 60 min
-Core testbench                        9 to 13 min
-Other unit testbenches                2 to 6 min each
+Core testbench                        9 to 16 min
+Other unit testbenches                1 to 8 min each
 The 56 top-level tests, three at      about 9 min, ``exact_fill`` alone 5 min
 a time
 Whole target                          about 48 min (commit 8663675)
@@ -102,6 +102,12 @@ Harness, fresh build                  16 min 14 s with three jobs (commit
 The 72 top-level tests and the unit   20 min, every testbench built again
 testbenches                           (commit f7110c1)
 Whole target                          36 min (commit f7110c1)
+Harness, fresh build                  9 min 26 s with two jobs (commit 57e1e11,
+                                      load average about 9)
+The 74 top-level tests and the unit   61 min, two at a time, every testbench
+testbenches                           built again with two jobs (commit
+                                      57e1e11, load average 17 to 29)
+Whole target                          71 min with two jobs (commit 57e1e11)
 ====================================  ==========================================
 
 Verilator leaves an output file untouched when its text is the same, so a
