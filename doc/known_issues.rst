@@ -186,8 +186,8 @@ Tests and models
   elements of the unpacked port. Before that change a Verilator build of the
   top-level harness failed in banks 1 to 3 after power-up. ``make coverage``
   has since built that harness in Verilator, and every top-level run passed
-  in it on ``da4eeff`` and on ``f7110c1`` (``doc/coverage_gaps.rst``). The
-  result of ``make coverage`` on ``57e1e11`` is not recorded yet.
+  in it on ``da4eeff``, ``f7110c1`` and ``57e1e11`` (74 top-level runs in
+  the last).
 * A charge at a frame's end goes to whatever its meter holds then. If an
   MTR_WRITE reconfigured the meter in between, the charge uses the color
   given under the old configuration on the new buckets, and a meter disabled
@@ -404,8 +404,9 @@ Functional coverage not reached
 
 Two bins were reached by no top-level test in the last recorded run of
 ``make fcov``, on commit 6357c9d, where all 72 runs of ``dv/top/tests.list``
-at 6357c9d passed. The list now holds 74 runs, and no ``make fcov`` run on
-it is recorded yet.
+at 6357c9d passed. The list now holds 110 runs. A run of ``make fcov`` on
+57e1e11 (74 runs) was stopped before it ended, with 56 runs ended and no
+table written (README, Verification results), so no later run is recorded.
 
 * ``mover.moves.4``: no test builds a displacement path of exactly four moves,
   although the mover can make one. ``exact_fill`` on seed 1 now makes paths of
