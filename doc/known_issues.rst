@@ -76,10 +76,18 @@ Missed or partly measured targets
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
 * Of the levels of ``make pnr``, the reduced transmit core (``core_tx``) has
-  not been run, and ``wcam``, ``stage``, ``exact_rx``, ``exact_tx``,
-  ``update_rx``, ``update_tx`` and ``cntmtr_rx`` have not been
-  run on the present RTL. Those at ``d55852a`` repaired hold to 20 ps rather
-  than 40 ps (``pnr/README.rst``).
+  not been run. On ``e78242a``, the RTL of the latest commit, ``update_rx``,
+  ``update_tx``, ``wcam``, ``stage``, ``exact_rx``, ``result``, ``regs_rx``,
+  ``regs_tx``, ``pipe``, ``len_fix_rx``, ``len_fix_tx``, ``update_hop``,
+  ``rss``, ``resolve_rx``, ``resolve_tx``, ``ingress``, ``parser``,
+  ``segment`` and ``compress`` have been laid out, and ``exact_tx``,
+  ``keybuild``, ``cntmtr_rx`` and ``cntmtr_tx`` have not. Their latest runs
+  are of earlier RTL, and those at ``d55852a`` repaired hold to 20 ps rather
+  than 40 ps (``pnr/README.rst``). The first layout run on ``e78242a``
+  filled the disk with the layout databases of its finished levels (40 GB)
+  in ``exact_tx``, and every level from there on failed. Those levels were
+  started again, one call each, with the databases deleted after each level,
+  and the failed runs are not counted as attempts.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
