@@ -129,9 +129,9 @@ module dfc_cntmtr #(
 
   // Take a request while the update marker is at the input
   assign upd_ready = !rst_unit && upd_valid && (upd_target == `DFC_TGT_CNTMTR) && in_upd;
-  assign cnt_read = upd_ready && (upd_op == `DFC_UOP_CNT_READ);
+  assign cnt_read  = upd_ready && (upd_op == `DFC_UOP_CNT_READ);
   assign mtr_write = upd_ready && (upd_op == `DFC_UOP_MTR_WRITE);
-  assign mtr_read = upd_ready && (upd_op == `DFC_UOP_MTR_READ);
+  assign mtr_read  = upd_ready && (upd_op == `DFC_UOP_MTR_READ);
   assign read_bank = upd_addr[`DFC_UPD_CNT_BANK+:BANK_W];
 
   // Leave the read index bits past the last counter unread

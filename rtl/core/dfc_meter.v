@@ -97,124 +97,124 @@ module dfc_meter #(
   localparam TIME_FWD_LAST = TIME_STAGE + WRITE_STAGE - 1;
 
   // Reset copies
-  wire                    rst_unit;
-  wire                    rst_flags;
+  wire                       rst_unit;
+  wire                       rst_flags;
 
   // Per-stage marks and fields
-  reg     [ LAST_STAGE:1] charge_reg;
-  reg     [ LAST_STAGE:1] init_reg;
-  reg     [ LAST_STAGE:1] fix_reg;
-  reg     [TOKEN_STAGE:1] read_reg;
-  reg     [TOKEN_STAGE:1] read_enable_reg;
-  wire    [ LAST_STAGE:1] active;
-  reg     [  METER_W-1:0] meter_reg              [              1:LAST_STAGE];
-  reg     [   TIME_W-1:0] ts_reg                 [              1:TIME_STAGE];
-  reg     [   TIME_W-1:0] last_reg               [TIME_STAGE+1:TIME_FWD_LAST];
-  reg     [    LEN_W-1:0] len_c_reg              [             1:TOKEN_STAGE];
-  reg     [    LEN_W-1:0] len_p_reg              [             1:TOKEN_STAGE];
-  reg     [    LEN_W-1:0] refund_c_reg           [           1:TOKEN_STAGE-1];
-  reg     [    LEN_W-1:0] refund_p_reg           [           1:TOKEN_STAGE-1];
-  reg     [          1:0] pre_reg                [             1:TOKEN_STAGE];
-  reg     [    CFG_W-1:0] cfg_reg                [             2:TOKEN_STAGE];
-  reg     [    TOK_W-1:0] tc_ram_reg             [           2:TOKEN_STAGE-1];
-  reg     [    TOK_W-1:0] tp_ram_reg             [           2:TOKEN_STAGE-1];
-  reg     [    TOK_W-1:0] tc_reg                 [    WRITE_STAGE:LAST_STAGE];
-  reg     [    TOK_W-1:0] tp_reg                 [    WRITE_STAGE:LAST_STAGE];
-  reg     [    TOK_W-1:0] tc_loop_reg;
-  reg     [    TOK_W-1:0] tp_loop_reg;
+  reg     [    LAST_STAGE:1] charge_reg;
+  reg     [    LAST_STAGE:1] init_reg;
+  reg     [    LAST_STAGE:1] fix_reg;
+  reg     [   TOKEN_STAGE:1] read_reg;
+  reg     [   TOKEN_STAGE:1] read_enable_reg;
+  wire    [    LAST_STAGE:1] active;
+  reg     [     METER_W-1:0] meter_reg              [              1:LAST_STAGE];
+  reg     [      TIME_W-1:0] ts_reg                 [              1:TIME_STAGE];
+  reg     [      TIME_W-1:0] last_reg               [TIME_STAGE+1:TIME_FWD_LAST];
+  reg     [       LEN_W-1:0] len_c_reg              [             1:TOKEN_STAGE];
+  reg     [       LEN_W-1:0] len_p_reg              [             1:TOKEN_STAGE];
+  reg     [       LEN_W-1:0] refund_c_reg           [           1:TOKEN_STAGE-1];
+  reg     [       LEN_W-1:0] refund_p_reg           [           1:TOKEN_STAGE-1];
+  reg     [             1:0] pre_reg                [             1:TOKEN_STAGE];
+  reg     [       CFG_W-1:0] cfg_reg                [             2:TOKEN_STAGE];
+  reg     [       TOK_W-1:0] tc_ram_reg             [           2:TOKEN_STAGE-1];
+  reg     [       TOK_W-1:0] tp_ram_reg             [           2:TOKEN_STAGE-1];
+  reg     [       TOK_W-1:0] tc_reg                 [    WRITE_STAGE:LAST_STAGE];
+  reg     [       TOK_W-1:0] tp_reg                 [    WRITE_STAGE:LAST_STAGE];
+  reg     [       TOK_W-1:0] tc_loop_reg;
+  reg     [       TOK_W-1:0] tp_loop_reg;
 
   // Charge of a frame's length difference
-  wire                    slot_op;
-  wire    [  METER_W-1:0] op_meter;
-  wire                    fix_green;
-  wire                    fix_more;
-  wire    [    LEN_W-1:0] fix_amount;
+  wire                       slot_op;
+  wire    [     METER_W-1:0] op_meter;
+  wire                       fix_green;
+  wire                       fix_more;
+  wire    [       LEN_W-1:0] fix_amount;
 
   // Configuration and state RAMs
-  reg     [   METERS-1:0] enabled_reg;
-  reg     [    CFG_W-1:0] init_cfg_1_reg;
-  wire                    cfg_ram_en;
-  wire    [  METER_W-1:0] cfg_ram_addr;
-  wire    [    CFG_W-1:0] cfg_ram_wdata;
-  wire    [    CFG_W-1:0] cfg_ram_rdata;
-  wire                    state_ren;
-  wire    [     ST_W-1:0] state_rdata;
-  wire    [     ST_W-1:0] state_wdata;
+  reg     [      METERS-1:0] enabled_reg;
+  reg     [       CFG_W-1:0] init_cfg_1_reg;
+  wire                       cfg_ram_en;
+  wire    [     METER_W-1:0] cfg_ram_addr;
+  wire    [       CFG_W-1:0] cfg_ram_wdata;
+  wire    [       CFG_W-1:0] cfg_ram_rdata;
+  wire                       state_ren;
+  wire    [        ST_W-1:0] state_rdata;
+  wire    [        ST_W-1:0] state_wdata;
 
   // Stage 1
-  wire    [    CFG_W-1:0] cfg_1;
-  reg     [   TIME_W-1:0] base_last_1;
-  wire                    prev_time_match_1;
+  wire    [       CFG_W-1:0] cfg_1;
+  reg     [      TIME_W-1:0] base_last_1;
+  wire                       prev_time_match_1;
 
   // Stage 2
-  reg     [   TIME_W-1:0] base_last_2_reg;
-  reg                     prev_time_match_2_reg;
-  reg                     prev_keep_2_reg;
-  wire    [   DIFF_W-1:0] kept_diff_1;
-  wire    [   DIFF_W-1:0] kept_less_1;
-  wire    [   DIFF_W-1:0] moved_diff_1;
-  wire    [   DIFF_W-1:0] moved_less_1;
-  wire    [   DIFF_W-1:0] base_diff_1;
-  wire    [   DIFF_W-1:0] base_less_1;
+  reg     [      TIME_W-1:0] base_last_2_reg;
+  reg                        prev_time_match_2_reg;
+  reg                        prev_keep_2_reg;
+  wire    [      DIFF_W-1:0] kept_diff_1;
+  wire    [      DIFF_W-1:0] kept_less_1;
+  wire    [      DIFF_W-1:0] moved_diff_1;
+  wire    [      DIFF_W-1:0] moved_less_1;
+  wire    [      DIFF_W-1:0] base_diff_1;
+  wire    [      DIFF_W-1:0] base_less_1;
   wire    [TIME_W-PIECE_W:0] ts_next_1;
-  wire                    kept_window_1;
-  wire                    moved_window_1;
-  wire                    base_equal_1;
-  wire                    base_next_1;
-  reg     [   DIFF_W-1:0] base_diff_2_reg;
-  reg     [   DIFF_W-1:0] base_less_2_reg;
-  reg     [   DIFF_W-1:0] kept_diff_2_reg;
-  reg     [   DIFF_W-1:0] kept_less_2_reg;
-  reg     [   DIFF_W-1:0] moved_diff_2_reg;
-  reg     [   DIFF_W-1:0] moved_less_2_reg;
-  reg                     kept_window_2_reg;
-  reg                     moved_window_2_reg;
-  reg                     base_equal_2_reg;
-  reg                     base_next_2_reg;
-  wire                    base_window_2;
-  wire                    window_2;
-  wire    [   DIFF_W-1:0] since_diff_2;
-  wire    [   DIFF_W-1:0] since_less_2;
-  reg     [     PIECES:0] since_borrow_2;
-  wire    [   TIME_W-1:0] last_old_2;
-  reg     [     TIME_W:0] since_last_2;
-  wire                    behind_2;
-  wire                    keep_last_2;
-  wire    [ELAPSED_W-1:0] elapsed_2;
+  wire                       kept_window_1;
+  wire                       moved_window_1;
+  wire                       base_equal_1;
+  wire                       base_next_1;
+  reg     [      DIFF_W-1:0] base_diff_2_reg;
+  reg     [      DIFF_W-1:0] base_less_2_reg;
+  reg     [      DIFF_W-1:0] kept_diff_2_reg;
+  reg     [      DIFF_W-1:0] kept_less_2_reg;
+  reg     [      DIFF_W-1:0] moved_diff_2_reg;
+  reg     [      DIFF_W-1:0] moved_less_2_reg;
+  reg                        kept_window_2_reg;
+  reg                        moved_window_2_reg;
+  reg                        base_equal_2_reg;
+  reg                        base_next_2_reg;
+  wire                       base_window_2;
+  wire                       window_2;
+  wire    [      DIFF_W-1:0] since_diff_2;
+  wire    [      DIFF_W-1:0] since_less_2;
+  reg     [        PIECES:0] since_borrow_2;
+  wire    [      TIME_W-1:0] last_old_2;
+  reg     [        TIME_W:0] since_last_2;
+  wire                       behind_2;
+  wire                       keep_last_2;
+  wire    [   ELAPSED_W-1:0] elapsed_2;
 
   // Stages 5 and 6
-  wire    [    TOK_W-1:0] tc_old_6;
-  wire    [    TOK_W-1:0] tp_old_6;
-  wire    [ REFILL_W-1:0] refill_c_5;
-  wire    [ REFILL_W-1:0] refill_p_5;
-  wire    [ REFILL_W-1:0] add_c_5;
-  wire    [ REFILL_W-1:0] add_p_5;
-  reg     [    TOK_W-1:0] base_tc_5;
-  reg     [    TOK_W-1:0] base_tp_5;
-  reg                     token_same_reg         [    TOKEN_STAGE:LAST_STAGE];
-  wire                    prev_token_match_5;
-  reg     [    TOK_W-1:0] base_tc_6_reg;
-  reg     [    TOK_W-1:0] base_tp_6_reg;
-  reg                     prev_token_match_6_reg;
-  wire    [    TOK_W-1:0] tc_filled_6;
-  wire    [    TOK_W-1:0] tp_filled_6;
-  wire    [    TOK_W-1:0] tc_charged_6;
-  wire    [    TOK_W-1:0] tp_charged_6;
-  wire    [    TOK_W-1:0] tc_full_6;
-  wire    [    TOK_W-1:0] tp_full_6;
-  wire                    tc_enough_6;
-  wire                    tp_enough_6;
-  wire    [          1:0] pre_6;
-  reg     [          1:0] color_6;
-  reg     [    TOK_W-1:0] tc_new_6;
-  reg     [    TOK_W-1:0] tp_new_6;
+  wire    [       TOK_W-1:0] tc_old_6;
+  wire    [       TOK_W-1:0] tp_old_6;
+  wire    [    REFILL_W-1:0] refill_c_5;
+  wire    [    REFILL_W-1:0] refill_p_5;
+  wire    [    REFILL_W-1:0] add_c_5;
+  wire    [    REFILL_W-1:0] add_p_5;
+  reg     [       TOK_W-1:0] base_tc_5;
+  reg     [       TOK_W-1:0] base_tp_5;
+  reg                        token_same_reg         [    TOKEN_STAGE:LAST_STAGE];
+  wire                       prev_token_match_5;
+  reg     [       TOK_W-1:0] base_tc_6_reg;
+  reg     [       TOK_W-1:0] base_tp_6_reg;
+  reg                        prev_token_match_6_reg;
+  wire    [       TOK_W-1:0] tc_filled_6;
+  wire    [       TOK_W-1:0] tp_filled_6;
+  wire    [       TOK_W-1:0] tc_charged_6;
+  wire    [       TOK_W-1:0] tp_charged_6;
+  wire    [       TOK_W-1:0] tc_full_6;
+  wire    [       TOK_W-1:0] tp_full_6;
+  wire                       tc_enough_6;
+  wire                       tp_enough_6;
+  wire    [             1:0] pre_6;
+  reg     [             1:0] color_6;
+  reg     [       TOK_W-1:0] tc_new_6;
+  reg     [       TOK_W-1:0] tp_new_6;
 
   // Stage 7 outputs
-  reg     [          1:0] color_7_reg;
-  reg                     drop_7_reg;
+  reg     [             1:0] color_7_reg;
+  reg                        drop_7_reg;
 
-  integer                 k;
-  integer                 join_index;
+  integer                    k;
+  integer                    join_index;
 
   // Tell whether a time difference lies in the skew window, from its lowest
   // piece and whether the meter time's upper bits equal those of the
@@ -430,12 +430,16 @@ module dfc_meter #(
   // Test the skew window a cycle early too. The upper bits are compared
   // whole, beside the subtraction, so the base time gains no depth.
   assign ts_next_1 = {1'b0, ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W]} + 1'b1;
-  assign kept_window_1 = window_of(kept_diff_1[PIECE_W:0],
+  assign kept_window_1 = window_of(
+      kept_diff_1[PIECE_W:0],
       last_old_2[TIME_W-1:PIECE_W] == ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W],
-      {1'b0, last_old_2[TIME_W-1:PIECE_W]} == ts_next_1);
-  assign moved_window_1 = window_of(moved_diff_1[PIECE_W:0],
+      {1'b0, last_old_2[TIME_W-1:PIECE_W]} == ts_next_1
+  );
+  assign moved_window_1 = window_of(
+      moved_diff_1[PIECE_W:0],
       ts_reg[TIME_STAGE][TIME_W-1:PIECE_W] == ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W],
-      {1'b0, ts_reg[TIME_STAGE][TIME_W-1:PIECE_W]} == ts_next_1);
+      {1'b0, ts_reg[TIME_STAGE][TIME_W-1:PIECE_W]} == ts_next_1
+  );
   assign base_equal_1 = base_last_1[TIME_W-1:PIECE_W] == ts_reg[TIME_STAGE-1][TIME_W-1:PIECE_W];
   assign base_next_1 = {1'b0, base_last_1[TIME_W-1:PIECE_W]} == ts_next_1;
 

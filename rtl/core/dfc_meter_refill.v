@@ -25,19 +25,19 @@ module dfc_meter_refill #(
   localparam PART_W = 2 * SLICE_W;
   localparam PARTS = RATE_SLICES * ELAPSED_SLICES;
 
-  reg     [           RATE_W-1:0] rate_reg;
+  reg     [               RATE_W-1:0] rate_reg;
   reg     [RATE_SLICES*ELAPSED_W-1:0] elapsed_reg;
-  reg     [    PARTS*PART_W-1:0] part;
-  reg     [COLUMNS*COLUMN_W-1:0] column;
-  reg     [COLUMNS*COLUMN_W-1:0] column_reg;
-  reg     [       PRODUCT_W-1:0] digits;
-  reg     [  PRODUCT_W-1:DONE_W] carries;
-  wire    [    LIMIT_W-DONE_W:0] middle;
-  reg     [         LIMIT_W-1:0] low_reg;
-  reg                            over_reg;
-  integer                        i;
-  integer                        j;
-  integer                        k;
+  reg     [         PARTS*PART_W-1:0] part;
+  reg     [     COLUMNS*COLUMN_W-1:0] column;
+  reg     [     COLUMNS*COLUMN_W-1:0] column_reg;
+  reg     [            PRODUCT_W-1:0] digits;
+  reg     [       PRODUCT_W-1:DONE_W] carries;
+  wire    [         LIMIT_W-DONE_W:0] middle;
+  reg     [              LIMIT_W-1:0] low_reg;
+  reg                                 over_reg;
+  integer                             i;
+  integer                             j;
+  integer                             k;
 
   // Give each rate byte its own copy of the elapsed time, so that every
   // elapsed bit drives a single byte multiplier. A copy is cleared while its

@@ -103,7 +103,7 @@ module dfc_rss #(
   wire    [ TABLE_ADDR_W-1:0] req_table_addr;
 
   // Hash types and written table words, both cleared by reset
-  reg     [       TYPE_W-1:0] hash_type_reg        [0:CONTEXTS-1];
+  reg     [       TYPE_W-1:0] hash_type_reg         [0:CONTEXTS-1];
   reg     [  TABLE_DEPTH-1:0] table_written_reg;
 
   // Cycle 0: tuple selection

@@ -43,18 +43,18 @@ module dfc_ram_1r1w #(
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam PAD_W = COLS * MACRO_W;
 
-      wire [MACRO_ADDR_W-1:0] read_word;
-      wire [MACRO_ADDR_W-1:0] write_word;
-      wire [       ROW_W-1:0] read_row;
-      wire [       ROW_W-1:0] write_row;
-      wire [       PAD_W-1:0] wdata_pad;
-      wire [  COPIES*ROWS*PAD_W-1:0] read_bus;
+      wire [     MACRO_ADDR_W-1:0] read_word;
+      wire [     MACRO_ADDR_W-1:0] write_word;
+      wire [            ROW_W-1:0] read_row;
+      wire [            ROW_W-1:0] write_row;
+      wire [            PAD_W-1:0] wdata_pad;
+      wire [COPIES*ROWS*PAD_W-1:0] read_bus;
 
       // Live copy of each word
-      reg  [       DEPTH-1:0] live_reg;
-      wire                    read_copy;
-      wire                    write_copy;
-      reg                     read_copy_reg;
+      reg  [            DEPTH-1:0] live_reg;
+      wire                         read_copy;
+      wire                         write_copy;
+      reg                          read_copy_reg;
 
       // Split both addresses into macro row and word
       if (ADDR_W > MACRO_ADDR_W) begin : g_rows
