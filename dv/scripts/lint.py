@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""RTL lint with Verilator and slang."""
+"""RTL lint with Verilator and slang, and a format check with Verible."""
 
 import argparse
 import re
@@ -92,6 +92,25 @@ def lint_slang(top, files, log, parameters=()):
     return code == 0 and not warnings, warnings
 
 
+def format_check(build):
+    """RTL files that the formatter would change, or that it could not read."""
+    faults = []
+    sources = sorted((ROOT / "rtl").rglob("*.v")) + sorted((ROOT / "rtl").rglob("*.vh"))
+    for source in sources:
+        name = source.relative_to(ROOT)
+        try:
+            result = subprocess.run(["verible-verilog-format", str(name)], cwd=ROOT,
+                                    capture_output=True, text=True)
+        except FileNotFoundError:
+            return [f"{name}: verible-verilog-format not found"]
+        if result.returncode != 0:
+            faults.append(f"{name}: formatter exit {result.returncode}")
+        elif result.stdout != source.read_text():
+            faults.append(f"{name}: not as the formatter writes it")
+    (build / "format.log").write_text("".join(f + "\n" for f in faults))
+    return faults
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/lint")
@@ -114,7 +133,15 @@ def main():
     for level, module, parameters in reduced_levels():
         targets.append((f"{module}:{level}", module, files, parameters))
 
+    # Check every RTL file against the formatter
     failures = 0
+    faults = format_check(build)
+    print(f"lint: format    rtl/                     {'FAILED' if faults else 'ok'}", flush=True)
+    if faults:
+        failures += 1
+        for line in faults[:20]:
+            print(f"    {line}")
+
     for name, top, files, parameters in targets:
         for tool, check in (("verilator", lint_verilator), ("slang", lint_slang)):
             log = build / f"{name.replace(':', '.')}.{tool}.log"
