@@ -198,6 +198,10 @@ headers (hop-by-hop, routing, destination options, fragment). It extracts
 TCP ports and flags, UDP and SCTP ports, and ICMP and ICMPv6 type and code.
 Non-first fragments have no L4 fields. A third IPv6 extension header stops the
 parse with L4 type "other" and the header's type as the protocol.
+An L4 header fits when the bytes that the parser extracts lie in the
+captured bytes: 14 for TCP (ports, sequence and acknowledgment numbers,
+offset and flags), 4 for UDP and SCTP, and 2 for ICMP and ICMPv6. A TCP
+header whose first 14 bytes fit therefore has no parse error.
 
 Tunnels are recognised on UDP destination ports set in registers (VXLAN 4789,
 GENEVE 6081 and GTP-U 2152 after reset) and on IP protocol 47 (GRE). VXLAN
@@ -205,19 +209,36 @@ carries an inner Ethernet frame and a 24-bit VNI. GENEVE options are skipped
 by the option length, and the protocol type selects an inner Ethernet, IPv4 or
 IPv6 header. GRE's key is the tunnel ID when the K bit is set (after the
 checksum field when the C bit is set), and the protocol type selects the inner
-header as for GENEVE. A GTP-U G-PDU (message type 0xFF) gives its TEID. Its
+header as for GENEVE. GRE in a non-first IPv4 or IPv6 fragment is not a
+tunnel. A GTP-U G-PDU (message type 0xFF) gives its TEID. Its
 optional fields are present when any of E, S or PN is set, up to two
 extension headers are skipped, and the inner header is IPv4 or IPv6 by its
 version nibble. A third extension header stops the parse after the GTP-U
 header, which keeps its tunnel fields, with no inner header and no parse
-error. The inner L2, L3 and L4 headers are parsed as the outer ones.
+error. A GTP-U extension header that ends past the captured bytes or has a
+length of 0 sets ``parse_err``, and the GTP-U header, which fit, keeps its
+TEID, its tunnel type and the ``tunnel`` flag, while the inner headers read
+as 0. The inner L2, L3 and L4 headers are parsed as the outer ones.
 Tunnels are not recognised inside a tunnel.
 
-A header that does not fit in the captured bytes, and a malformed header
-(IPv4 IHL under 5, or an IP version that does not match the EtherType or the
-GTP-U inner header), set ``parse_err``. That header's fields and every field
-that depends on it read as 0, and the fields of earlier headers stay. The
-parse error is counted per port.
+The captured bytes are the first 128 bytes of the frame, or the whole frame
+when it is shorter. The parse stops at the first header that it cannot
+parse: a third IPv6 extension header, a header cut by the frame end or the
+window, or a malformed header (IPv4 IHL under 5, or an IP version that does
+not match the EtherType or the GTP-U inner header). A cut or malformed
+header sets ``parse_err``. The fields read from headers that fit stay, and
+the fields of the header where the parse stopped, and of everything behind
+it, read as 0. The parse error is counted per port.
+
+An IPv6 extension header that is cut or malformed, outer or inner under any
+tunnel, sets ``parse_err``, and as for a third extension header the IP
+protocol gives its type (the next header value of the last header that fit,
+for example 60 or 44). The extension header bit of the L3 info counts only
+the extension headers that fit, so it is clear when the first one is cut,
+and the L4 fields are 0. A tunnel header that is itself cut (VXLAN, the
+GENEVE base header or its options, GRE with its optional fields, or GTP-U of
+any message type) leaves ``tunnel`` clear and its tunnel fields 0, although
+its UDP port or IP protocol matched.
 
 The header vector and its field offsets are given in
 :doc:`microarchitecture`. Rules select from it by the group profiles below.
