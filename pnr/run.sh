@@ -93,6 +93,12 @@ for level in $levels; do
   else
     echo "equivalence fail" > "$reports/level_equiv.rpt"
   fi
+
+  # Drop the level's databases, which fill the disk over a whole run
+  if [ -z "${PNR_KEEP_DATABASES:-}" ]; then
+    find "$results" "$build/objects/$platform/$level" \( -name '*.odb' -o -name '*.gds' -o -name '*.def' \
+      -o -name 'route.guide' \) -type f -delete 2> /dev/null
+  fi
   echo "pnr: $level done in $(($(date +%s) - start)) s"
 done
 
