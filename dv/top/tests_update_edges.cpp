@@ -252,25 +252,66 @@ void finish(Bench& bench, Traffic& traffic) {
   for (int w = 0; w < 2; ++w) bench.check_stats(w);
 }
 
-// Framing and argument limits
+using SetupStep = std::function<void(int which, Instance& in)>;
 
-void test_update_framing(Bench& bench) {
+// Test group and first epoch of an update test
+struct GroupSetup {
+  GroupSetup(uint64_t watchdog_cycles, int test_group, int first_queue, uint32_t mark)
+      : watchdog(watchdog_cycles),
+        group(test_group),
+        queue(first_queue),
+        default_action([mark](const Instance&) { return marked(mark); }) {}
+
+  uint64_t watchdog;
+  int group;
+  int queue;               // of port 0, port 1 takes the next
+  int receive_stage = 0;   // of the group in the receive instance
+  bool port_rules = true;  // wildcard rules on the destination port
+  bool tuple_flows = false;
+  WcGroup* wc = nullptr;
+  std::function<Action(const Instance&)> default_action;
+
+  // Per-instance steps around the default and the commit
+  SetupStep before_default;
+  SetupStep before_commit;
+  SetupStep after_commit;
+};
+
+// Power up, point both ports at the group and commit it on both instances
+void start_group(Bench& bench, const GroupSetup& setup) {
   bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
-  const int group = 6;
-  WcGroup wc[2];
+  bench.watchdog = bench.cycle + setup.watchdog;
+  const std::vector<Field> fields =
+      setup.port_rules ? std::vector<Field>{F_DPORT} : std::vector<Field>{};
+  const std::vector<ExField> tuple = setup.tuple_flows ? five_tuple() : std::vector<ExField>{};
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
     Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 30 + p);
-    const int stage = group_stage(in, 1, group);
-    wc[w].init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0xD00));
-    send_burst(in, wc[w], 0, 0, port_rules(0x3000, 8, 0x300));
+    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, setup.group, setup.queue + p);
+    const int stage = group_stage(in, setup.receive_stage, setup.group);
+    if (setup.wc) setup.wc[w].init(in, stage, setup.group);
+    d.define_group(stage, setup.group, fields, tuple, setup.tuple_flows);
+    if (setup.before_default) setup.before_default(w, in);
+    d.set_default(stage, setup.group, setup.default_action(in));
+    if (setup.before_commit) setup.before_commit(w, in);
     d.commit(0);
     in.flush_driver();
+    if (setup.after_commit) setup.after_commit(w, in);
   }
+}
+
+// Framing and argument limits
+
+void test_update_framing(Bench& bench) {
+  const int group = 6;
+  WcGroup wc[2];
+  GroupSetup setup(30000, group, 30, 0xD00);
+  setup.receive_stage = 1;
+  setup.wc = wc;
+  setup.before_commit = [&](int w, Instance& in) {
+    send_burst(in, wc[w], 0, 0, port_rules(0x3000, 8, 0x300));
+  };
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int, int) {
     return dport_frame(bench, static_cast<uint16_t>(0x3000 + bench.rng() % 24));
   });
@@ -474,8 +515,6 @@ void test_update_framing(Bench& bench) {
 // Wildcard burst edges
 
 void test_update_bursts(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 60000;
   const int group = 7;
   WcGroup wc[2];
   std::vector<uint16_t> ports;
@@ -486,17 +525,10 @@ void test_update_bursts(Bench& bench) {
   for (int p : {0x1F00, 0x1F01, 0x1F02, 0x1700, 0x110F, 0x1110}) ports.push_back(static_cast<uint16_t>(p));
   Traffic traffic(bench, [&](int, int) { return dport_frame(bench, ports[bench.rng() % ports.size()]); });
 
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 40 + p);
-    const int stage = group_stage(in, 2, group);
-    wc[w].init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0xDEF));
-    d.commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(60000, group, 40, 0xDEF);
+  setup.receive_stage = 2;
+  setup.wc = wc;
+  start_group(bench, setup);
   traffic.rings();
 
   // Write bursts at segment edges
@@ -578,8 +610,6 @@ void test_update_bursts(Bench& bench) {
 // Timed commits across every stage
 
 void test_update_commits(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 60000;
   const int group = 6;
   const std::vector<uint8_t> flow_a = tuple_of(0x0A000001, 0x0A100001, 1000, 2000);
   const std::vector<uint8_t> flow_b = tuple_of(0x0A000002, 0x0A100001, 1000, 2001);
@@ -602,22 +632,21 @@ void test_update_commits(Bench& bench) {
   };
   auto chained = [&](int stages, Action a) { return stages > 1 ? with_jump(a, 1, group) : a; };
 
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 50 + p);
-    wc[w].init(in, 0, group);
-    d.define_group(0, group, {F_DPORT}, five_tuple(), true);
+  GroupSetup setup(60000, group, 50, 0xA0);
+  setup.tuple_flows = true;
+  setup.wc = wc;
+  setup.default_action = [&](const Instance& in) { return chained(in.stages, marked(0xA0)); };
+  setup.before_default = [&](int, Instance& in) {
     for (int s = 1; s < in.stages; ++s) {
-      d.define_group(s, group, {}, {}, false);
-      d.set_default(s, group, stage_action(in.stages, s, 0));
+      in.driver->define_group(s, group, {}, {}, false);
+      in.driver->set_default(s, group, stage_action(in.stages, s, 0));
     }
-    d.set_default(0, group, chained(in.stages, marked(0xA0)));
-    d.add_flow(0, group, flow_a, chained(in.stages, marked(0xA1)));
+  };
+  setup.before_commit = [&](int w, Instance& in) {
+    in.driver->add_flow(0, group, flow_a, chained(in.stages, marked(0xA1)));
     send_burst(in, wc[w], 0, 0, {{pred_value(F_DPORT, 80, 0xFFFF), chained(in.stages, marked(0xA8))}});
-    d.commit(0);
-    in.flush_driver();
-  }
+  };
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int, int) {
     switch (bench.rng() % 4) {
       case 0: return tuple_frame(flow_a);
@@ -753,24 +782,19 @@ void test_update_commits(Bench& bench) {
 // Exact insert and delete edges
 
 void test_update_exact(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 60000;
   const int group = 9;
   std::vector<std::vector<uint8_t>> keys;
   for (int i = 0; i < 6; ++i) keys.push_back(tuple_of(0x0B000001u + static_cast<uint32_t>(i), 0x0B100001, 3000, 4000));
   std::vector<std::vector<uint8_t>> shared[2];
 
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 60 + p);
-    d.define_group(0, group, {}, five_tuple(), true);
-    d.set_default(0, group, marked(0xD9));
-    d.commit(0);
-    in.flush_driver();
+  GroupSetup setup(60000, group, 60, 0xD9);
+  setup.port_rules = false;
+  setup.tuple_flows = true;
+  setup.after_commit = [&](int w, Instance& in) {
     shared[w] = colliding_tuples(in, group, 2 * DEF_EX_WAYS + DEF_EX_STASH + 1);
     std::printf("%s: %zu keys share both buckets\n", in.name, shared[w].size());
-  }
+  };
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int w, int) {
     if (bench.rng() % 2) return tuple_frame(keys[bench.rng() % keys.size()]);
     const std::vector<std::vector<uint8_t>>& s = shared[w];
@@ -968,22 +992,14 @@ void queue_mixed(Bench& bench, Instance& in, WcGroup& g, int count, int* next_ru
 }
 
 void test_update_backpressure(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 60000;
   const int group = 4;
   WcGroup wc[2];
   int next_rule[2] = {0, 0};
   int next_key[2] = {0, 0};
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 70 + p);
-    wc[w].init(in, 0, group);
-    d.define_group(0, group, {F_DPORT}, five_tuple(), true);
-    d.set_default(0, group, marked(0x4D));
-    d.commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(60000, group, 70, 0x4D);
+  setup.tuple_flows = true;
+  setup.wc = wc;
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int, int) {
     if (bench.rng() % 2)
       return tuple_frame(tuple_of(0x0D000000u + static_cast<uint32_t>(bench.rng() % 40), 0x0D100001, 5000, 0x4000));
@@ -1067,21 +1083,14 @@ void test_update_backpressure(Bench& bench) {
 // Reset with a commit armed
 
 void test_update_reset_armed(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 60000;
   const int group = 5;
   WcGroup wc[2];
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 80 + p);
-    wc[w].init(in, 0, group);
-    d.define_group(0, group, {F_DPORT}, {}, false);
-    d.set_default(0, group, marked(0x51));
+  GroupSetup setup(60000, group, 80, 0x51);
+  setup.wc = wc;
+  setup.before_commit = [&](int w, Instance& in) {
     send_burst(in, wc[w], 0, 0, port_rules(0x2000, 4, 0x2000));
-    d.commit(0);
-    in.flush_driver();
-  }
+  };
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int, int) {
     const int port = static_cast<int>(bench.rng() % 16);
     return dport_frame(bench, static_cast<uint16_t>((port < 8 ? 0x2000 : 0x2100 - 8) + port));
@@ -1150,22 +1159,13 @@ void test_update_reset_armed(Bench& bench) {
 // Commit during a long capture
 
 void test_update_commit_capture(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 3;
   const int gap = 150;
   WcGroup wc[2];
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 20 + p);
-    wc[w].init(in, 0, group);
-    d.define_group(0, group, {F_DPORT}, {}, false);
-    d.set_default(0, group, marked(0x31));
-    d.commit(0);
-    in.flush_driver();
-    in.check_start_latency = false;
-  }
+  GroupSetup setup(30000, group, 20, 0x31);
+  setup.wc = wc;
+  setup.after_commit = [](int, Instance& in) { in.check_start_latency = false; };
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int, int) {
     return dport_frame(bench, static_cast<uint16_t>(0x5000 + bench.rng() % 2));
   });
@@ -1254,17 +1254,10 @@ void test_update_commit_capture(Bench& bench) {
 // Commit times past 2^32 and 2^63
 
 void test_update_commit_time(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 2;
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 10 + p);
-    in.driver->define_group(0, group, {}, {}, false);
-    in.driver->set_default(0, group, marked(0x21));
-    in.driver->commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(30000, group, 10, 0x21);
+  setup.port_rules = false;
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int, int) { return dport_frame(bench, 0x6000); });
   traffic.rings();
 
@@ -1328,24 +1321,15 @@ void test_update_commit_time(Bench& bench) {
 // Full bursts back to back
 
 void test_update_burst_banks(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 40000;
   const int group = 8;
   WcGroup wc[2];
   Traffic traffic(bench, [&](int, int) {
     return dport_frame(bench, static_cast<uint16_t>(0x7000 + bench.rng() % 0x400));
   });
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 60 + p);
-    const int stage = group_stage(in, 3, group);
-    wc[w].init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0x8DE));
-    d.commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(40000, group, 60, 0x8DE);
+  setup.receive_stage = 3;
+  setup.wc = wc;
+  start_group(bench, setup);
   traffic.rings();
 
   std::printf("three 64-rule bursts back to back with single, cut, refused and partial bursts\n");
@@ -1380,25 +1364,18 @@ void test_update_burst_banks(Bench& bench) {
 // Copy in the middle of bursts
 
 void test_update_burst_copy(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 10;
   WcGroup wc[2];
   Traffic traffic(bench, [&](int, int) {
     return dport_frame(bench, static_cast<uint16_t>(0x8000 + bench.rng() % 0x140));
   });
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 100 + p);
-    const int stage = group_stage(in, 1, group);
-    wc[w].init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0xA0D));
+  GroupSetup setup(30000, group, 100, 0xA0D);
+  setup.receive_stage = 1;
+  setup.wc = wc;
+  setup.before_commit = [&](int w, Instance& in) {
     send_burst(in, wc[w], 2, 0, port_rules(0x8100, 64, 0x81000));
-    d.commit(0);
-    in.flush_driver();
-  }
+  };
+  start_group(bench, setup);
   traffic.rings();
   traffic.run(200);
 
@@ -1452,24 +1429,15 @@ void test_update_burst_copy(Bench& bench) {
 // Commit queued behind long bursts
 
 void test_update_commit_behind(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 11;
   WcGroup wc[2];
   Traffic traffic(bench, [&](int, int) {
     return dport_frame(bench, static_cast<uint16_t>(0x9000 + bench.rng() % 0x80));
   });
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 110 + p);
-    const int stage = group_stage(in, 2, group);
-    wc[w].init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0xB01));
-    d.commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(30000, group, 110, 0xB01);
+  setup.receive_stage = 2;
+  setup.wc = wc;
+  start_group(bench, setup);
   traffic.rings();
   traffic.run(100);
 
@@ -1510,24 +1478,15 @@ void test_update_commit_behind(Bench& bench) {
 // Commands behind pending bursts
 
 void test_update_burst_pending(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 12;
   WcGroup wc[2];
   Traffic traffic(bench, [&](int, int) {
     return dport_frame(bench, static_cast<uint16_t>(0xA000 + bench.rng() % 0xC0));
   });
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 120 + p);
-    const int stage = group_stage(in, 3, group);
-    wc[w].init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0xC0D));
-    d.commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(30000, group, 120, 0xC0D);
+  setup.receive_stage = 3;
+  setup.wc = wc;
+  start_group(bench, setup);
   traffic.rings();
 
   // Delete and rewrite a pending burst
@@ -1617,19 +1576,12 @@ class TupleHash {
 };
 
 void test_update_exact_moves(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 14;
   std::vector<std::vector<uint8_t>> flows[2];
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 14 + p);
-    d.define_group(0, group, {}, five_tuple(), true);
-    d.set_default(0, group, marked(0xE0D));
-    d.commit(0);
-    in.flush_driver();
-  }
+  GroupSetup setup(30000, group, 14, 0xE0D);
+  setup.port_rules = false;
+  setup.tuple_flows = true;
+  start_group(bench, setup);
   Traffic traffic(bench, [&](int w, int) {
     if (flows[w].empty()) return dport_frame(bench, 7001);
     return tuple_frame(flows[w][bench.rng() % flows[w].size()]);
@@ -1717,8 +1669,6 @@ void test_update_exact_moves(Bench& bench) {
 // Segment swaps that reorder searched positions
 
 void test_update_segment_order(Bench& bench) {
-  bench.power_up();
-  bench.watchdog = bench.cycle + 30000;
   const int group = 13;
   WcGroup wc[2];
   Traffic traffic(bench, [&](int, int) {
@@ -1727,22 +1677,17 @@ void test_update_segment_order(Bench& bench) {
 
   // Rules on the same ports at a higher index in earlier segments, and in a spare
   std::printf("matching rules in segments 0, 1, 2 and a spare\n");
-  for (int w = 0; w < 2; ++w) {
-    Instance& in = *bench.inst[w];
-    Driver& d = *in.driver;
-    for (int p = 0; p < 2; ++p) bench.set_port_config(w, p, group, 130 + p);
-    const int stage = group_stage(in, 1, group);
+  GroupSetup setup(30000, group, 130, 0xD0D);
+  setup.receive_stage = 1;
+  setup.wc = wc;
+  setup.before_commit = [&](int w, Instance& in) {
     WcGroup& g = wc[w];
-    g.init(in, stage, group);
-    d.define_group(stage, group, {F_DPORT}, {}, false);
-    d.set_default(stage, group, marked(0xD0D));
     send_burst(in, g, 0, 60, port_rules(0xB000, 4, 0xB00));
     send_burst(in, g, 1, 5, port_rules(0xB000, 4, 0xB10));
     send_burst(in, g, 2, 0, port_rules(0xB001, 4, 0xB20));
     send_burst(in, g, g.searched, 30, port_rules(0xB000, 6, 0xB30));
-    d.commit(0);
-    in.flush_driver();
-  }
+  };
+  start_group(bench, setup);
   traffic.rings();
   traffic.run(200);
 
