@@ -97,6 +97,18 @@ void require(Bench& bench, const Instance& in, bool reached, const std::string& 
   if (!reached) bench.error(std::string(in.name) + ": the test did not reach " + what);
 }
 
+// Read the counter of every edge meter's rule and of the default, then check the reads settled
+void read_edge_counters(Bench& bench, const std::vector<EdgeMeter>& meters) {
+  for (int w = 0; w < 2; ++w) {
+    for (size_t i = 0; i < meters.size(); ++i)
+      read_counter(bench, *bench.inst[w], {0, kEdgeCounter + static_cast<int>(i)}, false);
+    read_counter(bench, *bench.inst[w], {0, kEdgeCounter - 1}, false);
+  }
+  bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
+  bench.drain();
+  check_reads_settled(bench);
+}
+
 // Time bus limits
 
 const int kTiny = 2;  // place of the one-step meter in the list
@@ -248,14 +260,7 @@ void test_meter_time_limits(Bench& bench) {
   read_back_meters(bench, indexes);
 
   std::printf("edge counters read\n");
-  for (int w = 0; w < 2; ++w) {
-    for (size_t i = 0; i < meters.size(); ++i)
-      read_counter(bench, *bench.inst[w], {0, kEdgeCounter + static_cast<int>(i)}, false);
-    read_counter(bench, *bench.inst[w], {0, kEdgeCounter - 1}, false);
-  }
-  bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
-  bench.drain();
-  check_reads_settled(bench);
+  read_edge_counters(bench, meters);
 
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
@@ -394,14 +399,7 @@ void test_meter_cap_charges(Bench& bench) {
 
   const std::vector<int> indexes[2] = {meter_indexes(meters), meter_indexes(meters)};
   read_back_meters(bench, indexes);
-  for (int w = 0; w < 2; ++w) {
-    for (size_t i = 0; i < meters.size(); ++i)
-      read_counter(bench, *bench.inst[w], {0, kEdgeCounter + static_cast<int>(i)}, false);
-    read_counter(bench, *bench.inst[w], {0, kEdgeCounter - 1}, false);
-  }
-  bench.wait_until([&] { return rings_idle(bench); }, 100000, "the counter reads");
-  bench.drain();
-  check_reads_settled(bench);
+  read_edge_counters(bench, meters);
 
   for (int w = 0; w < 2; ++w) {
     Instance& in = *bench.inst[w];
