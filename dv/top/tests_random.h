@@ -23,7 +23,8 @@ const uint64_t kMeterWriteInterval = 2000;
 // A failed mover search reads every bucket of a closed region, so the region is kept small
 const int kRegionBuckets = 4;
 
-// Operations of the update stress test, drawn from a shuffled deck so every order occurs
+// Operations of the update stress test. Each shuffled deck holds every operation once, but the
+// commit goes into one deck in three only. The ordered pairs that occur are counted, not forced.
 enum StressOp {
   OP_BURST, OP_RULE_DELETE, OP_BURST_VISIBLE, OP_DELETE_MISSING, OP_SEGMENT_REPLACE,
   OP_SPARE_SWAP, OP_PROFILE, OP_DEFAULT, OP_FLOW_INSERT, OP_REGION_INSERT, OP_FLOW_DELETE,
