@@ -44,11 +44,10 @@ module dfc_cntmtr #(
 
   // Refuse unsupported table sizes
   generate
-    if ((COUNTERS < 2) || (COUNTERS > 4096) ||
-        ((COUNTERS & (COUNTERS - 1)) != 0)) begin : g_bad_counters
+    if (!`DFC_POWER_OF_TWO_IN(COUNTERS, 2, 4096)) begin : g_bad_counters
       dfc_bad_size_COUNTERS_not_power_of_two_from_2_to_4096 u_bad ();
     end
-    if ((METERS < 2) || (METERS > 1024) || ((METERS & (METERS - 1)) != 0)) begin : g_bad_meters
+    if (!`DFC_POWER_OF_TWO_IN(METERS, 2, 1024)) begin : g_bad_meters
       dfc_bad_size_METERS_not_power_of_two_from_2_to_1024 u_bad ();
     end
   endgenerate

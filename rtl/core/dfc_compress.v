@@ -42,12 +42,10 @@ module dfc_compress #(
 
   // Refuse unsupported table sizes
   generate
-    if ((LPM_ENTRIES < 4) || (LPM_ENTRIES > `DFC_LPM_ENTRIES) ||
-        ((LPM_ENTRIES & (LPM_ENTRIES - 1)) != 0)) begin : g_bad_lpm_entries
+    if (!`DFC_POWER_OF_TWO_IN(LPM_ENTRIES, 4, `DFC_LPM_ENTRIES)) begin : g_bad_lpm_entries
       dfc_bad_size_LPM_ENTRIES_not_power_of_two_from_4_to_32 u_bad ();
     end
-    if ((RNG_ENTRIES < 2) || (RNG_ENTRIES > `DFC_RNG_ENTRIES) ||
-        ((RNG_ENTRIES & (RNG_ENTRIES - 1)) != 0)) begin : g_bad_rng_entries
+    if (!`DFC_POWER_OF_TWO_IN(RNG_ENTRIES, 2, `DFC_RNG_ENTRIES)) begin : g_bad_rng_entries
       dfc_bad_size_RNG_ENTRIES_not_power_of_two_from_2_to_16 u_bad ();
     end
   endgenerate

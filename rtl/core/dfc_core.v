@@ -61,39 +61,31 @@ module dfc_core #(
 
   // Refuse unsupported table sizes
   generate
-    if ((WC_RULES < 64) || (WC_RULES > 1024) ||
-        ((WC_RULES % `DFC_WC_SEG_RULES) != 0)) begin : g_bad_wc_rules
+    if (!`DFC_MULTIPLE_IN(WC_RULES, `DFC_WC_SEG_RULES, 1024)) begin : g_bad_wc_rules
       dfc_bad_size_WC_RULES_not_multiple_of_64_from_64_to_1024 u_bad ();
     end
-    if ((EX_BUCKETS < 256) || (EX_BUCKETS > 1024) ||
-        ((EX_BUCKETS & (EX_BUCKETS - 1)) != 0)) begin : g_bad_ex_buckets
+    if (!`DFC_POWER_OF_TWO_IN(EX_BUCKETS, 256, 1024)) begin : g_bad_ex_buckets
       dfc_bad_size_EX_BUCKETS_not_power_of_two_from_256_to_1024 u_bad ();
     end
-    if ((WC_ROWS < 2) || (WC_ROWS > `DFC_WC_ROWS) ||
-        ((WC_ROWS & (WC_ROWS - 1)) != 0)) begin : g_bad_wc_rows
+    if (!`DFC_POWER_OF_TWO_IN(WC_ROWS, 2, `DFC_WC_ROWS)) begin : g_bad_wc_rows
       dfc_bad_size_WC_ROWS_not_power_of_two_from_2_to_16 u_bad ();
     end
-    if ((GROUPS < 2) || (GROUPS > `DFC_GROUPS) ||
-        ((GROUPS & (GROUPS - 1)) != 0)) begin : g_bad_groups
+    if (!`DFC_POWER_OF_TWO_IN(GROUPS, 2, `DFC_GROUPS)) begin : g_bad_groups
       dfc_bad_size_GROUPS_not_power_of_two_from_2_to_16 u_bad ();
     end
-    if ((LPM_ENTRIES < 4) || (LPM_ENTRIES > `DFC_LPM_ENTRIES) ||
-        ((LPM_ENTRIES & (LPM_ENTRIES - 1)) != 0)) begin : g_bad_lpm_entries
+    if (!`DFC_POWER_OF_TWO_IN(LPM_ENTRIES, 4, `DFC_LPM_ENTRIES)) begin : g_bad_lpm_entries
       dfc_bad_size_LPM_ENTRIES_not_power_of_two_from_4_to_32 u_bad ();
     end
-    if ((RNG_ENTRIES < 2) || (RNG_ENTRIES > `DFC_RNG_ENTRIES) ||
-        ((RNG_ENTRIES & (RNG_ENTRIES - 1)) != 0)) begin : g_bad_rng_entries
+    if (!`DFC_POWER_OF_TWO_IN(RNG_ENTRIES, 2, `DFC_RNG_ENTRIES)) begin : g_bad_rng_entries
       dfc_bad_size_RNG_ENTRIES_not_power_of_two_from_2_to_16 u_bad ();
     end
-    if ((COUNTERS < 2) || (COUNTERS > 4096) ||
-        ((COUNTERS & (COUNTERS - 1)) != 0)) begin : g_bad_counters
+    if (!`DFC_POWER_OF_TWO_IN(COUNTERS, 2, 4096)) begin : g_bad_counters
       dfc_bad_size_COUNTERS_not_power_of_two_from_2_to_4096 u_bad ();
     end
-    if ((METERS < 2) || (METERS > 1024) || ((METERS & (METERS - 1)) != 0)) begin : g_bad_meters
+    if (!`DFC_POWER_OF_TWO_IN(METERS, 2, 1024)) begin : g_bad_meters
       dfc_bad_size_METERS_not_power_of_two_from_2_to_1024 u_bad ();
     end
-    if ((RSS_CONTEXTS < 2) || (RSS_CONTEXTS > 64) ||
-        ((RSS_CONTEXTS & (RSS_CONTEXTS - 1)) != 0)) begin : g_bad_rss_contexts
+    if (!`DFC_POWER_OF_TWO_IN(RSS_CONTEXTS, 2, 64)) begin : g_bad_rss_contexts
       dfc_bad_size_RSS_CONTEXTS_not_power_of_two_from_2_to_64 u_bad ();
     end
   endgenerate

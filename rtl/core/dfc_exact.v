@@ -35,8 +35,7 @@ module dfc_exact #(
 
   // Refuse unsupported table sizes. The unit runs from 4 buckets, which its proof uses.
   generate
-    if ((EX_BUCKETS < 4) || (EX_BUCKETS > 1024) ||
-        ((EX_BUCKETS & (EX_BUCKETS - 1)) != 0)) begin : g_bad_ex_buckets
+    if (!`DFC_POWER_OF_TWO_IN(EX_BUCKETS, 4, 1024)) begin : g_bad_ex_buckets
       dfc_bad_size_EX_BUCKETS_not_power_of_two_from_4_to_1024 u_bad ();
     end
   endgenerate

@@ -41,8 +41,7 @@ module dfc_keybuild #(
 
   // Refuse unsupported table sizes
   generate
-    if ((GROUPS < 2) || (GROUPS > `DFC_GROUPS) ||
-        ((GROUPS & (GROUPS - 1)) != 0)) begin : g_bad_groups
+    if (!`DFC_POWER_OF_TWO_IN(GROUPS, 2, `DFC_GROUPS)) begin : g_bad_groups
       dfc_bad_size_GROUPS_not_power_of_two_from_2_to_16 u_bad ();
     end
   endgenerate

@@ -51,12 +51,10 @@ module dfc_regs #(
 
   // Refuse unsupported table sizes
   generate
-    if ((WC_RULES < 64) || (WC_RULES > 1024) ||
-        ((WC_RULES % `DFC_WC_SEG_RULES) != 0)) begin : g_bad_wc_rules
+    if (!`DFC_MULTIPLE_IN(WC_RULES, `DFC_WC_SEG_RULES, 1024)) begin : g_bad_wc_rules
       dfc_bad_size_WC_RULES_not_multiple_of_64_from_64_to_1024 u_bad ();
     end
-    if ((EX_BUCKETS < 256) || (EX_BUCKETS > 1024) ||
-        ((EX_BUCKETS & (EX_BUCKETS - 1)) != 0)) begin : g_bad_ex_buckets
+    if (!`DFC_POWER_OF_TWO_IN(EX_BUCKETS, 256, 1024)) begin : g_bad_ex_buckets
       dfc_bad_size_EX_BUCKETS_not_power_of_two_from_256_to_1024 u_bad ();
     end
   endgenerate

@@ -38,8 +38,7 @@ module dfc_resolve #(
 
   // Refuse unsupported table sizes
   generate
-    if ((WC_RULES < 64) || (WC_RULES > 1024) ||
-        ((WC_RULES % `DFC_WC_SEG_RULES) != 0)) begin : g_bad_wc_rules
+    if (!`DFC_MULTIPLE_IN(WC_RULES, `DFC_WC_SEG_RULES, 1024)) begin : g_bad_wc_rules
       dfc_bad_size_WC_RULES_not_multiple_of_64_from_64_to_1024 u_bad ();
     end
   endgenerate

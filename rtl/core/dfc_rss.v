@@ -39,8 +39,7 @@ module dfc_rss #(
 
   // Refuse unsupported table sizes
   generate
-    if ((RSS_CONTEXTS < 2) || (RSS_CONTEXTS > 64) ||
-        ((RSS_CONTEXTS & (RSS_CONTEXTS - 1)) != 0)) begin : g_bad_rss_contexts
+    if (!`DFC_POWER_OF_TWO_IN(RSS_CONTEXTS, 2, 64)) begin : g_bad_rss_contexts
       dfc_bad_size_RSS_CONTEXTS_not_power_of_two_from_2_to_64 u_bad ();
     end
   endgenerate

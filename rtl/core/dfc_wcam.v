@@ -45,12 +45,10 @@ module dfc_wcam #(
 
   // Refuse unsupported table sizes
   generate
-    if ((WC_RULES < 64) || (WC_RULES > 1024) ||
-        ((WC_RULES % `DFC_WC_SEG_RULES) != 0)) begin : g_bad_wc_rules
+    if (!`DFC_MULTIPLE_IN(WC_RULES, `DFC_WC_SEG_RULES, 1024)) begin : g_bad_wc_rules
       dfc_bad_size_WC_RULES_not_multiple_of_64_from_64_to_1024 u_bad ();
     end
-    if ((WC_ROWS < 2) || (WC_ROWS > `DFC_WC_ROWS) ||
-        ((WC_ROWS & (WC_ROWS - 1)) != 0)) begin : g_bad_wc_rows
+    if (!`DFC_POWER_OF_TWO_IN(WC_ROWS, 2, `DFC_WC_ROWS)) begin : g_bad_wc_rows
       dfc_bad_size_WC_ROWS_not_power_of_two_from_2_to_16 u_bad ();
     end
   endgenerate

@@ -20,7 +20,7 @@ module dfc_wcam_segment #(
 
   // Refuse unsupported table sizes
   generate
-    if ((ROWS < 2) || (ROWS > `DFC_WC_ROWS) || ((ROWS & (ROWS - 1)) != 0)) begin : g_bad_rows
+    if (!`DFC_POWER_OF_TWO_IN(ROWS, 2, `DFC_WC_ROWS)) begin : g_bad_rows
       dfc_bad_size_ROWS_not_power_of_two_from_2_to_16 u_bad ();
     end
   endgenerate

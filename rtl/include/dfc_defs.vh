@@ -43,6 +43,12 @@
 `define DFC_L_FIXED (`DFC_ING_LAT + `DFC_PARSE_LAT + `DFC_CMP_LAT + `DFC_POST_LAT + `DFC_RESULT_LAT)
 `define DFC_L(STAGES) (`DFC_L_FIXED + `DFC_STAGE_LAT * (STAGES))
 
+// Table size rules: a power of two from LOW to HIGH, or a multiple of STEP
+// from STEP to HIGH
+`define DFC_SIZE_IN(N, LOW, HIGH) (((N) >= (LOW)) && ((N) <= (HIGH)))
+`define DFC_POWER_OF_TWO_IN(N, LOW, HIGH) (`DFC_SIZE_IN(N, LOW, HIGH) && (((N) & ((N) - 1)) == 0))
+`define DFC_MULTIPLE_IN(N, STEP, HIGH) (`DFC_SIZE_IN(N, STEP, HIGH) && (((N) % (STEP)) == 0))
+
 // Reset copies: every unit behind the port-facing ones registers the port
 // reset once, and large state takes a second copy from the unit's own
 `define DFC_RST_UNIT_DEPTH 1
