@@ -95,6 +95,7 @@ module dfc_parse_ext #(
     if (s_kind == `DFC_KIND_EXT) begin
       if (fits) begin
         hv_next[HV_PROTO+:8] = next_header;
+        hv_next[HV_L3INFO+`DFC_L3I_EXT] = 1'b1;
         if (fragment) begin
           hv_next[HV_FRAG+:16] = head[8*2+:16];
           hv_next[HV_L3INFO+`DFC_L3I_FRAG] = more_fragments || fragment_offset != 13'd0;
@@ -108,9 +109,7 @@ module dfc_parse_ext #(
         offset_next = ext_end[OFFSET_W-1:0];
         proto_next  = next_header;
       end else begin
-        // The protocol after a truncated extension header is unknown, so it
-        // is cleared rather than left at that header's type.
-        hv_next[HV_PROTO+:8] = 8'h00;
+        // Leave the cut header's type as the protocol
         hv_next[HV_PARSE_ERR] = 1'b1;
         kind_next = `DFC_KIND_NONE;
       end

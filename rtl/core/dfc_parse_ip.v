@@ -143,7 +143,6 @@ module dfc_parse_ip #(
       hv_fields[HV_TOS+:8] = {head[3:0], head[15:12]};
       hv_fields[HV_TTL+:8] = head[8*7+:8];
       hv_fields[HV_L3INFO+`DFC_L3I_IPV6] = 1'b1;
-      hv_fields[HV_L3INFO+`DFC_L3I_EXT] = next_is_ext;
       hv_fields[HV_FLOWLABEL+:32] = {head[8*3+:8], head[8*2+:8], 4'h0, head[11:8], 8'h00};
       hv_fields[HV_SRC+:128] = head[8*8+:128];
       hv_fields[HV_DST+:128] = head[8*24+:128];
