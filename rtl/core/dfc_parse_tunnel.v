@@ -67,7 +67,6 @@ module dfc_parse_tunnel #(
   reg  [            31:0] tunnel_id_next;
   reg  [ `DFC_KIND_W-1:0] payload_kind;
   reg  [       SUM_W-1:0] head_end;
-  reg                     malformed;
 
   // The GRE routing bit (byte 0 bit 6) is ignored, and a header with it set
   // is parsed as if it were clear.
@@ -130,16 +129,12 @@ module dfc_parse_tunnel #(
 
   // Pick the header length
   always @* begin
-    malformed = 1'b0;
     if (is_vxlan) begin
       head_end = start + VXLAN_BYTES;
     end else if (is_geneve) begin
       head_end = geneve_end;
     end else if (is_gre) begin
       head_end = gre_end;
-    end else if (is_gtpu && gtpu_gpdu && gtpu_ext) begin
-      head_end  = gtpu_ext_end;
-      malformed = gtpu_ext_words == 8'h00;
     end else if (is_gtpu && gtpu_gpdu) begin
       head_end = gtpu_end;
     end else begin
@@ -147,8 +142,9 @@ module dfc_parse_tunnel #(
     end
   end
 
-  wire fits = head_end <= limit && !malformed;
+  wire fits = head_end <= limit;
   wire recognised = is_vxlan || is_geneve || is_gre || (is_gtpu && gtpu_gpdu);
+  wire gtpu_ext_fits = gtpu_ext_end <= limit && gtpu_ext_words != 8'h00;
 
   // Decode the tunnel
   always @* begin
@@ -176,8 +172,16 @@ module dfc_parse_tunnel #(
         kind_next = payload_kind;
       end else if (is_gtpu && gtpu_gpdu) begin
         tunnel_type_next = `DFC_TUN_GTPU;
-        tunnel_id_next = head[8*4+:32];
-        kind_next = gtpu_ext ? `DFC_KIND_GTPU_EXT : `DFC_KIND_IP_ANY;
+        tunnel_id_next   = head[8*4+:32];
+        if (!gtpu_ext) begin
+          kind_next = `DFC_KIND_IP_ANY;
+        end else if (gtpu_ext_fits) begin
+          kind_next   = `DFC_KIND_GTPU_EXT;
+          offset_next = gtpu_ext_end[OFFSET_W-1:0];
+        end else begin
+          // Keep the tunnel of a GTP-U header that fit before a cut extension
+          hv_next[HV_PARSE_ERR] = 1'b1;
+        end
       end
     end
   end

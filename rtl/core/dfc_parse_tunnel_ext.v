@@ -47,7 +47,6 @@ module dfc_parse_tunnel_ext #(
   reg  [  `DFC_HV_W-1:0] hv_next;
   reg  [`DFC_KIND_W-1:0] kind_next;
   reg  [   OFFSET_W-1:0] offset_next;
-  reg                    failed;
 
   wire [           15:0] first_tail;
   wire [            7:0] second_last;
@@ -85,20 +84,16 @@ module dfc_parse_tunnel_ext #(
 
   wire second_fits = second_words != 8'h00 && second_end <= limit;
 
-  // Skip the extension headers and record the tunnel. The tunnel fields of
-  // every tunnel type are written here, because a GTP-U extension header
-  // past the window must leave them clear.
+  // Skip the extension headers and record the tunnel
   always @* begin
     hv_next = s_hv;
     kind_next = s_kind;
     offset_next = s_offset;
-    failed = 1'b0;
 
     if (s_kind == `DFC_KIND_GTPU_EXT) begin
       if (first_next == 8'h00) begin
         kind_next = `DFC_KIND_IP_ANY;
       end else if (!second_fits) begin
-        failed = 1'b1;
         hv_next[HV_PARSE_ERR] = 1'b1;
         kind_next = `DFC_KIND_NONE;
       end else if (second_last == 8'h00) begin
@@ -109,7 +104,7 @@ module dfc_parse_tunnel_ext #(
       end
     end
 
-    if (s_tunnel_type != `DFC_TUN_NONE && !failed) begin
+    if (s_tunnel_type != `DFC_TUN_NONE) begin
       hv_next[HV_TUN_TYPE+:8] = s_tunnel_type;
       hv_next[HV_TUN_ID+:32] = s_tunnel_id;
       hv_next[HV_TUNNEL] = 1'b1;
