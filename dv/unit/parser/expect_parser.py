@@ -183,8 +183,10 @@ class Model:
                     size = 8 * (self.byte(position + 1) + 1)
                 else:
                     size = 2
+                # A cut extension header leaves its type as the protocol and no L4 fields
                 if not self.fits(position, size):
                     self.error()
+                    self.put(block, PROTO, bytes([next_header]))
                     return position, next_header, "cut"
                 self.layer(IPV6_EXTENSIONS[next_header], position, size)
                 info |= 1 << L3I_EXT
@@ -276,28 +278,28 @@ class Model:
                     self.error()
                 return None
             flags = self.byte(start)
-            size = 8
-            next_type = 0
-            if flags & 0x07:
-                size = 12
-                if not self.fits(start, size):
-                    self.error()
-                    return None
-                next_type = self.byte(start + 11) if flags & 0x04 else 0
-                count = 0
-                while next_type and count < 2:
-                    if not self.fits(start + size, 1):
-                        self.error()
-                        return None
-                    length = 4 * self.byte(start + size)
-                    if length == 0 or not self.fits(start + size, length):
-                        self.error()
-                        return None
-                    next_type = self.byte(start + size + length - 1)
-                    size += length
-                    count += 1
+            size = 12 if flags & 0x07 else 8
+            if not self.fits(start, size):
+                self.error()
+                return None
             fields = self.layer("gtp", start, size)
             self.set_tunnel(TUN_GTPU, self.field(fields, "gtp.teid", start + 4, 4))
+
+            # Skip the extension headers, keeping the tunnel fields when one is cut or empty
+            next_type = self.byte(start + 11) if flags & 0x04 else 0
+            count = 0
+            while next_type and count < 2:
+                if not self.fits(start + size, 1):
+                    self.error()
+                    return None
+                length = 4 * self.byte(start + size)
+                if length == 0 or not self.fits(start + size, length):
+                    self.error()
+                    return None
+                next_type = self.byte(start + size + length - 1)
+                size += length
+                count += 1
+
             # A third extension header ends the parse without an error
             if next_type:
                 return None
