@@ -133,6 +133,17 @@ def gtpu_header(teid, inner, optional=False, extensions=0):
     return struct.pack("!BBHI", flags, 0xFF, len(body), teid) + body
 
 
+def gtpu_extended(teid, lengths, inner):
+    """G-PDU whose extension headers have the given lengths in 4-byte units."""
+    tail = struct.pack("!HBB", rng.randrange(65536), 0, 0x85)
+    for index, length in enumerate(lengths):
+        next_type = 0x85 if index + 1 < len(lengths) else 0
+        content = bytes(rng.randrange(256) for _ in range(max(4 * length - 2, 0)))
+        tail += bytes([length]) + content + bytes([next_type])
+    body = tail + inner
+    return struct.pack("!BBHI", 0x34, 0xFF, len(body), teid) + body
+
+
 def pad(frame, length):
     data = bytes(frame)
     if len(data) < length:
@@ -301,6 +312,102 @@ def main():
         add(f"gtpu-opt1-ext3-{inner_kind}-udp", l2([]) / IP(src=ipv4(), dst=ipv4()) /
             UDP(sport=high_port(), dport=2152) /
             Raw(gtpu_header(rng.randrange(1 << 32), inner, True, 3)))
+
+    # IPv6 extension headers cut by the frame end, the first one and the second one
+    ext_sizes = {"hop": 8, "dest": 16, "route": 24, "frag_first": 8}
+    ext_pairs = (("hop", "dest"), ("dest", "route"), ("hop", "frag_first"),
+                 ("route", "frag_first"), ("frag_first", "dest"))
+
+    def v6_tail(exts, sizes=None):
+        sizes = sizes or [ext_sizes[kind] for kind in exts]
+        return l3v6(exts, sizes) / l4("tcp", v6=True), sizes
+
+    def add_cuts(prefix, frame, tail, sizes, cuts):
+        data = bytes(frame)
+        start = len(data) - len(bytes(tail)) + 40 + sum(sizes[:-1])
+        for cut in cuts:
+            frames.append((f"{prefix}-cut{cut}", data[:start + cut]))
+
+    for kind, size in ext_sizes.items():
+        tail, sizes = v6_tail((kind,))
+        add_cuts(f"v6-ext1-{kind}", l2(rng.choice(tag_sets)) / tail, tail, sizes,
+                 (0, 1, 2, 5, size - 1))
+    for exts in ext_pairs:
+        tail, sizes = v6_tail(exts)
+        add_cuts(f"v6-ext2-{'-'.join(exts)}", l2(rng.choice(tag_sets)) / tail, tail, sizes,
+                 (0, 1, 2, sizes[1] - 1))
+
+    # The same in an inner IPv6 header under each tunnel
+    def tunnelled(tunnel, inner):
+        if tunnel == "gre":
+            return l2([]) / IP(src=ipv4(), dst=ipv4(), proto=47) / GRE(proto=0x86DD) / inner
+        if tunnel == "gre-eth":
+            return (l2([]) / IPv6(src=ipv6(), dst=ipv6(), nh=47) /
+                    GRE(proto=0x6558, key_present=1, key=rng.randrange(1 << 32)) /
+                    l2([0x8100]) / inner)
+        if tunnel == "vxlan":
+            return (l2([]) / IP(src=ipv4(), dst=ipv4()) / UDP(sport=high_port(), dport=4789) /
+                    VXLAN(vni=rng.randrange(1 << 24)) / l2([]) / inner)
+        if tunnel == "geneve":
+            return (l2([]) / IP(src=ipv4(), dst=ipv4()) / UDP(sport=high_port(), dport=6081) /
+                    GENEVE(vni=rng.randrange(1 << 24), proto=0x86DD) / inner)
+        return (l2([]) / IP(src=ipv4(), dst=ipv4()) / UDP(sport=high_port(), dport=2152) /
+                Raw(gtpu_header(rng.randrange(1 << 32), bytes(inner))))
+
+    for tunnel in ("gre", "vxlan"):
+        for kind, size in ext_sizes.items():
+            tail, sizes = v6_tail((kind,))
+            add_cuts(f"{tunnel}-inner-ext1-{kind}", tunnelled(tunnel, tail), tail, sizes,
+                     (0, 1, size - 1))
+        for exts in ext_pairs[:3]:
+            tail, sizes = v6_tail(exts)
+            add_cuts(f"{tunnel}-inner-ext2-{'-'.join(exts)}", tunnelled(tunnel, tail), tail,
+                     sizes, (0, 2))
+    for tunnel in ("gre-eth", "geneve", "gtpu"):
+        tail, sizes = v6_tail(("dest",))
+        add_cuts(f"{tunnel}-inner-ext1-dest", tunnelled(tunnel, tail), tail, sizes, (1,))
+        tail, sizes = v6_tail(("hop", "dest"))
+        add_cuts(f"{tunnel}-inner-ext2-hop-dest", tunnelled(tunnel, tail), tail, sizes, (3,))
+
+    # IPv6 extension headers that end past the window
+    for tags, exts, sizes in (([], ("hop",), [80]), ([0x8100, 0x88A8], ("route",), [88]),
+                              ([0x8100], ("hop", "frag_first"), [64, 8]),
+                              ([], ("hop", "dest"), [72, 16]), ([], ("dest", "route"), [64, 24])):
+        tail, sizes = v6_tail(exts, sizes)
+        add(f"v6-ext{len(exts)}-{'-'.join(exts)}-past-window", l2(tags) / tail)
+    for tunnel, exts, sizes in (("vxlan", ("dest",), [32]), ("vxlan", ("hop", "dest"), [16, 16]),
+                                ("gre", ("hop",), [56]), ("gre", ("hop", "frag_first"), [48, 8])):
+        tail, sizes = v6_tail(exts, sizes)
+        add(f"{tunnel}-inner-ext{len(exts)}-{'-'.join(exts)}-past-window",
+            tunnelled(tunnel, tail))
+
+    # GTP-U extension headers cut by the frame end, empty, or ending past the window
+    def gtpu_frame(lengths, inner_kind, outer_kind, under=None):
+        inner = bytes(inner_ip(inner_kind, "udp"))
+        if under is None:
+            under = l2([]) / (IP(src=ipv4(), dst=ipv4()) if outer_kind == "v4" else
+                              IPv6(src=ipv6(), dst=ipv6()))
+        return (under / UDP(sport=high_port(), dport=2152) /
+                Raw(gtpu_extended(rng.randrange(1 << 32), lengths, inner)))
+
+    cases = (((1,), 1, 0), ((1,), 1, 1), ((1,), 1, 2), ((1,), 1, 3), ((2,), 1, 5),
+             ((3, 1), 1, 11), ((1, 1), 2, 0), ((1, 1), 2, 1), ((1, 1), 2, 2), ((1, 1), 2, 3),
+             ((1, 2), 2, 6), ((2, 3), 2, 10))
+    for index, (lengths, which, cut) in enumerate(cases):
+        outer_kind = ("v4", "v6")[index % 2]
+        inner_kind = ("v4", "v6")[index // 2 % 2]
+        data = bytes(gtpu_frame(lengths, inner_kind, outer_kind))
+        start = 14 + (20 if outer_kind == "v4" else 40) + 8 + 12 + 4 * sum(lengths[:which - 1])
+        frames.append((f"gtpu-ext-{'-'.join(map(str, lengths))}-{outer_kind}-cut{which}.{cut}",
+                       data[:start + cut]))
+    for lengths in ((0,), (1, 0), (2, 0)):
+        for inner_kind in ("v4", "v6"):
+            add(f"gtpu-ext-{'-'.join(map(str, lengths))}-{inner_kind}",
+                gtpu_frame(lengths, inner_kind, rng.choice(["v4", "v6"])))
+    for lengths in ((2,), (1, 1), (1, 2)):
+        under = l2([]) / l3v6(("hop",), (48,))
+        add(f"gtpu-ext-{'-'.join(map(str, lengths))}-past-window",
+            gtpu_frame(lengths, "v4", "v6", under))
 
     # Write the capture and the frame names
     with open(OUTPUT, "wb") as capture:
