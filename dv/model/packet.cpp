@@ -65,8 +65,9 @@ class Builder {
     }
     if (t.type == DEF_TUN_NONE) return finish();
 
-    // A third IPv6 extension header or a non-first fragment leaves no GRE header to parse
-    if (stopped_) return finish();
+    // Write the GRE header of a stopped parse without its layers, because the parser must not
+    // read it after a third IPv6 extension header or in a non-first fragment
+    if (stopped_) silent_ = true;
 
     // Tunnel header, then the inner layers. A third GTP-U extension header ends the parse after
     // the tunnel header.
@@ -87,9 +88,10 @@ class Builder {
   const PacketSpec& spec_;
   Packet& pkt_;
   bool stopped_ = false;
+  bool silent_ = false;
 
   void layer(int end, bool malformed, std::function<void(Hv&)> f) {
-    pkt_.layers.push_back({end, malformed, std::move(f)});
+    if (!silent_) pkt_.layers.push_back({end, malformed, std::move(f)});
   }
 
   int size() const { return static_cast<int>(pkt_.bytes.size()); }
@@ -325,7 +327,6 @@ class Builder {
     const uint16_t proto_type =
         t.inner == INNER_ETH ? 0x6558 : (in.version == 6 ? 0x86DD : 0x0800);
     uint32_t id = t.id;
-    int stop_end = 0;
     switch (t.type) {
       case DEF_TUN_VXLAN:
         id &= 0xFFFFFF;
@@ -368,23 +369,28 @@ class Builder {
           put(b, 2, 0);
           b.push_back(0);
           b.push_back(t.gtp_e && t.gtp_ext ? 0x85 : 0);
-          for (int e = 0; t.gtp_e && e < t.gtp_ext; ++e) {
-            b.push_back(static_cast<uint8_t>(t.gtp_ext_units));
-            for (int i = 0; i < 4 * t.gtp_ext_units - 2; ++i) b.push_back(0);
-            b.push_back(e + 1 < t.gtp_ext ? 0x85 : 0);
-            if (e == 1) stop_end = size();
-          }
         }
         break;
       }
     }
     const int type = t.type;
-    const int end = t.type == DEF_TUN_GTPU && t.gtp_e && t.gtp_ext > 2 ? stop_end : size();
-    layer(end, false, [=](Hv& hv) {
+    layer(size(), false, [=](Hv& hv) {
       hv[DEF_HV_TUN_TYPE] = static_cast<uint8_t>(type);
       hv_put(hv, DEF_HV_TUN_ID, 4, id);
       hv_put(hv, DEF_HV_PFLAGS, 2, hv_pflags(hv) | (1u << DEF_PF_TUNNEL));
     });
+    if (t.type != DEF_TUN_GTPU || !t.gtp_e) return;
+
+    // Give the two parsed GTP-U extension headers layers of their own, so that a cut or
+    // zero-length one keeps the tunnel fields
+    for (int e = 0; e < t.gtp_ext; ++e) {
+      const int start = size();
+      const int units = e == t.gtp_zero_ext ? 0 : t.gtp_ext_units;
+      b.push_back(static_cast<uint8_t>(units));
+      for (int i = 0; i < 4 * units - 2; ++i) b.push_back(0);
+      b.push_back(e + 1 < t.gtp_ext ? 0x85 : 0);
+      if (e < 2) layer(units ? size() : start + 1, units == 0, [](Hv&) {});
+    }
   }
 
   void finish() {

@@ -59,6 +59,7 @@ struct TunnelSpec {
   bool gtp_pn = false;
   int gtp_ext = 0;
   int gtp_ext_units = 1;  // length of each extension header in 4-byte units
+  int gtp_zero_ext = -1;  // extension header written with length 0, -1 for none
   uint16_t udp_port = 0;  // destination port of the carrying UDP header
 };
 
