@@ -208,6 +208,23 @@ Hv captured(const Packet& p, bool* parse_error) {
   return p.header_vector(std::min(size, 128), size <= 128, false, parse_error, &est);
 }
 
+// Check in the model that the cases from first on keep the GTP-U fields with a parse error and
+// no inner header, so that a wrong offset in the test cannot turn them into other cases
+void check_kept_tunnel(Bench& bench, const std::vector<Case>& cases, size_t first) {
+  for (size_t n = first; n < cases.size(); ++n) {
+    Packet p = build_packet(cases[n].spec);
+    if (cases[n].cut > 0) p.bytes.resize(static_cast<size_t>(cases[n].cut));
+    bool perr = false;
+    const Hv hv = captured(p, &perr);
+    const bool tunnel = (hv_pflags(hv) >> DEF_PF_TUNNEL) & 1u;
+    if (!perr || !tunnel || hv[DEF_HV_TUN_TYPE] != DEF_TUN_GTPU ||
+        hv_get(hv, DEF_HV_TUN_ID, 4) != cases[n].spec.tunnel.id ||
+        hv_get(hv, DEF_HV_INNER + DEF_L_ETYPE, 2) != 0)
+      bench.error("case " + std::to_string(n) + " (" + cases[n].what +
+                  ") does not keep its GTP-U fields with a parse error in the model");
+  }
+}
+
 // Send every case on both ports, then again with port 0 overdriven
 void run_parse_cases(Bench& bench, const std::vector<Case>& cases) {
   bench.power_up();
@@ -469,6 +486,7 @@ std::vector<Case> plain_cases(Bench& bench) {
   sctp.ip.flow_label = 0xFFFFF;
   sctp.ip.tos = 0xFF;
   cases.push_back({sctp, 0, "SCTP over IPv6"});
+  add_cuts(cases, plain(4, DEF_L4_SCTP), "SCTP over IPv4");
   PacketSpec icmp = plain(4, DEF_L4_ICMP);
   icmp.l4.icmp_type = 255;
   icmp.l4.icmp_code = 255;
@@ -557,6 +575,10 @@ std::vector<Case> tunnel_cases(Bench& bench) {
   inner_ext.inner_ip.ext = {60, 44};
   inner_ext.inner_ip.frag = 0x0001;
   add_cuts(cases, inner_ext, "GRE with inner IPv6 destination options and first fragment");
+  inner_ext = tunnel(4, DEF_TUN_VXLAN, INNER_ETH, 6, DEF_L4_UDP);
+  inner_ext.inner_ip.ext = {0};
+  inner_ext.inner_ip.ext_units = 2;
+  add_cuts(cases, inner_ext, "VXLAN with inner IPv6 hop-by-hop");
 
   // GENEVE with options
   for (int words : {0, 1, 5, 63}) {
@@ -566,6 +588,15 @@ std::vector<Case> tunnel_cases(Bench& bench) {
     s.tunnel.id = 0xFFFFFF;
     cases.push_back({s, 0, "GENEVE options"});
   }
+
+  // GENEVE cut in its base header and in its options
+  PacketSpec geneve_cut = tunnel(4, DEF_TUN_GENEVE, INNER_IPV4, 4, DEF_L4_UDP);
+  geneve_cut.tunnel.geneve_option_words = 2;
+  const int geneve_start = 14 + 20 + 8;
+  for (int cut : {geneve_start + 4, geneve_start + 7, geneve_start + 8, geneve_start + 15})
+    cases.push_back(
+        {geneve_cut, cut, "GENEVE with two option words cut at " + std::to_string(cut)});
+  add_cuts(cases, geneve_cut, "GENEVE with two option words");
   add_window_edges(bench, cases, "GENEVE options and inner UDP", [](int k) {
     PacketSpec s = tunnel(4, DEF_TUN_GENEVE, INNER_ETH, 4, DEF_L4_UDP);
     s.tunnel.geneve_option_words = k;
@@ -599,6 +630,15 @@ std::vector<Case> tunnel_cases(Bench& bench) {
   PacketSpec gre_frag = tunnel(4, DEF_TUN_GRE, INNER_IPV4, 4, DEF_L4_UDP);
   gre_frag.ip.frag = 0x0040;
   cases.push_back({gre_frag, 0, "GRE in a non-first IPv4 fragment"});
+  gre_frag.ip.frag = 0x2000;
+  cases.push_back({gre_frag, 0, "GRE in a first IPv4 fragment"});
+  PacketSpec gre_frag6 = tunnel(6, DEF_TUN_GRE, INNER_IPV6, 6, DEF_L4_TCP);
+  gre_frag6.ip.ext = {44};
+  gre_frag6.ip.frag = 0x0041;
+  cases.push_back({gre_frag6, 0, "GRE in a non-first IPv6 fragment"});
+  gre_frag6.ip.ext = {60, 44};
+  gre_frag6.ip.frag = 0x0001;
+  cases.push_back({gre_frag6, 0, "GRE in a first IPv6 fragment"});
 
   // GTP-U with optional fields and extension headers
   for (int k = 0; k < 6; ++k) {
@@ -623,6 +663,68 @@ std::vector<Case> tunnel_cases(Bench& bench) {
   gtp2.tunnel.gtp_e = true;
   gtp2.tunnel.gtp_ext = 2;
   add_cuts(cases, gtp2, "GTP-U with two extension headers");
+
+  // GTP-U cut at every byte of its first and second extension headers, by the frame end
+  const size_t gtp_first = cases.size();
+  PacketSpec gtp_cut = tunnel(4, DEF_TUN_GTPU, INNER_IPV4, 4, DEF_L4_UDP);
+  gtp_cut.tunnel.id = 0x9ABCDEF0;
+  gtp_cut.tunnel.gtp_e = true;
+  gtp_cut.tunnel.gtp_ext = 2;
+  gtp_cut.tunnel.gtp_ext_units = 2;
+  const int gtp_ext_start = 14 + 20 + 8 + 12;
+  for (int e = 0; e < 2; ++e)
+    for (int k = 0; k < 8; ++k)
+      cases.push_back({gtp_cut, gtp_ext_start + 8 * e + k,
+                       "GTP-U cut at byte " + std::to_string(k) + " of extension header " +
+                           std::to_string(e + 1)});
+  PacketSpec gtp_cut6 = tunnel(6, DEF_TUN_GTPU, INNER_IPV6, 6, DEF_L4_TCP);
+  gtp_cut6.l2.vlans = 1;
+  gtp_cut6.tunnel.id = 0x00000001;
+  gtp_cut6.tunnel.gtp_pn = true;
+  gtp_cut6.tunnel.gtp_e = true;
+  gtp_cut6.tunnel.gtp_ext = 2;
+  const int gtp_ext_start6 = 18 + 40 + 8 + 12;
+  for (int k = 0; k < 8; ++k)
+    cases.push_back({gtp_cut6, gtp_ext_start6 + k,
+                     "GTP-U over IPv6 cut at byte " + std::to_string(k % 4) +
+                         " of extension header " + std::to_string(k / 4 + 1)});
+
+  // GTP-U extension headers of 40 bytes cut by the window, at every offset that the 4-byte
+  // header sizes allow
+  std::set<int> window_cuts;
+  for (int vlans = 0; vlans <= 2; ++vlans)
+    for (int words = 0; words <= 10; ++words)
+      for (int e = 0; e < 2; ++e) {
+        PacketSpec s = tunnel(4, DEF_TUN_GTPU, INNER_IPV6, 6, DEF_L4_TCP);
+        s.l2.vlans = vlans;
+        s.ip.v4_option_words = words;
+        s.tunnel.gtp_s = true;
+        s.tunnel.gtp_e = true;
+        s.tunnel.gtp_ext = 2;
+        s.tunnel.gtp_ext_units = 10;
+        s.length = 200;
+        const int start = 14 + 4 * vlans + 20 + 4 * words + 8 + 12 + 40 * e;
+        const int offset = DEF_WIN_BYTES - start;
+        if (offset < 0 || offset >= 40 || !window_cuts.insert(100 * e + offset).second) continue;
+        cases.push_back({s, 0, "GTP-U extension header " + std::to_string(e + 1) +
+                                   " cut by the window at byte " + std::to_string(offset)});
+      }
+  if (window_cuts.empty() || *window_cuts.begin() >= 100 || *window_cuts.rbegin() < 100)
+    bench.error("no variant cuts one of the GTP-U extension headers at the window");
+
+  // GTP-U extension headers of length 0
+  for (int count = 1; count <= 3; ++count)
+    for (int zero = 0; zero < count && zero < 2; ++zero) {
+      PacketSpec s = tunnel(4, DEF_TUN_GTPU, INNER_IPV4, 4, DEF_L4_TCP);
+      s.tunnel.id = 0x13579BDF;
+      s.tunnel.gtp_e = true;
+      s.tunnel.gtp_ext = count;
+      s.tunnel.gtp_zero_ext = zero;
+      cases.push_back({s, 0, "GTP-U extension header " + std::to_string(zero + 1) + " of " +
+                                 std::to_string(count) + " with length 0"});
+    }
+  check_kept_tunnel(bench, cases, gtp_first);
+
   add_window_edges(bench, cases, "GTP-U over IPv6 with inner IPv6 and TCP", [](int k) {
     PacketSpec s = tunnel(6, DEF_TUN_GTPU, INNER_IPV6, 6, DEF_L4_TCP);
     s.l2.vlans = k % 3;
