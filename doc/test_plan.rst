@@ -244,13 +244,17 @@ lookup_parse_plain         Frames without a tunnel on both ports of both instanc
                            stage 2, one template on transmit), so a wrong field falls to a
                            group default, which fails the test.
 lookup_parse_tunnel        As ``lookup_parse_plain``, with tunnel frames: VXLAN with inner
-                           VLAN tags, inner ARP, the VXLAN port inside VXLAN, IPv4
-                           fragments and IHL 15, GRE with and without its checksum and
-                           key, with inner IHL 15 and inner IPv6 extension headers, after
-                           IPv6 extension headers and in a non-first fragment, GENEVE with
-                           0 to 63 option words, and GTP-U with its optional fields and
-                           one to three extension headers. Frames are cut at their layer
-                           ends and end layers at the window as in ``lookup_parse_plain``.
+                           VLAN tags, inner ARP, inner IPv6 extension headers, the VXLAN
+                           port inside VXLAN, IPv4 fragments and IHL 15, GRE with and
+                           without its checksum and key, with inner IHL 15 and inner IPv6
+                           extension headers, after IPv6 extension headers and in first
+                           and non-first IPv4 and IPv6 fragments, GENEVE with 0 to 63
+                           option words, and GTP-U with its optional fields and one to
+                           three extension headers. Frames are cut at their layer ends and
+                           end layers at the window as in ``lookup_parse_plain``. GTP-U
+                           frames are also cut at every byte of their first and second
+                           extension headers, by the frame end and by the window, and
+                           carry extension headers of length 0.
 lookup_classes             On both instances, stage 0 groups that match on class codes:
                            IPv4 source prefixes from /0 to /32 and IPv6 ones from /0 to
                            /128, with a repeated IPv4 /16 entry that never wins its tie
@@ -433,8 +437,39 @@ update_segment_order       Rules on the same ports at a higher index in earlier 
 The tests from ``update_framing`` on keep line-rate frames on every tap
 while they send their commands. ``lookup_parse_plain`` and
 ``lookup_parse_tunnel`` fail on frames whose IPv6 extension header is cut,
-on which the parser and the tests read the IP protocol differently, so both
-are listed as known failures in :doc:`known_issues` (Failing tests).
+on which the parser and the tests read the IP protocol differently, and
+``lookup_parse_tunnel`` also fails on GTP-U frames whose extension header is
+cut or has length 0, on which the parser clears the tunnel fields. Both are
+listed as known failures in :doc:`known_issues` (Failing tests).
+
+The parse rules of :doc:`interface` for headers that are cut or malformed
+are held by these directed cases of ``lookup_parse_plain`` (plain) and
+``lookup_parse_tunnel`` (tunnel):
+
+=========================  ===============================================================
+Rule                       Cases
+=========================  ===============================================================
+Cut IPv6 extension header  Destination options and a first fragment header, outer
+                           (plain) and inner under GRE (tunnel), and an inner hop-by-hop
+                           header under VXLAN (tunnel), each cut at every layer end and
+                           one byte before it.
+GTP-U extension header     GTP-U over IPv4 cut at each of the 16 bytes of two 8-byte
+                           extension headers, over IPv6 at each byte of two 4-byte ones,
+                           40-byte extension headers cut by the window, and a length of 0
+                           in the first or second of one to three extension headers
+                           (tunnel). Each case checks ``parse_err``, the TEID, the tunnel
+                           type and the ``tunnel`` flag.
+Cut tunnel header          VXLAN, GENEVE with two option words, GRE with its checksum and
+                           key, and GTP-U with two extension headers, each cut at its
+                           layer ends and one byte before them, and GENEVE also inside its
+                           base header and its options (tunnel).
+L4 fit                     TCP under IHL 15, ICMP and SCTP over IPv4, and UDP over IPv6
+                           extension headers, cut just after the last extracted L4 byte
+                           and one byte earlier (plain).
+GRE in a fragment          GRE with its inner headers in a non-first IPv4 fragment and a
+                           non-first IPv6 fragment, and in first fragments of both, which
+                           are tunnels (tunnel).
+=========================  ===============================================================
 
 Random policy
 -------------
