@@ -365,27 +365,6 @@ Update bus and lookup path
   ``upd``. In the stage it comes from the marker pipeline, and the wcam
   checker asserts that ``upd`` follows it.
 
-Parser readings of the specification
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The parser and the reference model take the same reading of each rule
-below, so the tests cannot tell it from another reading of the
-specification.
-
-* A GTP-U extension header that ends past the window, or has a length of 0,
-  sets ``parse_err`` and also drops the GTP-U header's tunnel fields and the
-  ``tunnel`` flag (result bit 115). Read literally, the rule that the fields
-  of earlier headers stay would keep the TEID. A third extension header keeps
-  them, as the specification says.
-* An L4 header counts as fitting when the bytes that the parser extracts lie
-  in the window: 14 bytes for TCP (up to the flags), 4 for UDP and SCTP and 2
-  for ICMP. A TCP header whose flags end at byte 123 of the window but whose
-  20 bytes end past it therefore has no parse error.
-* A GTP-U message other than a G-PDU that is cut by the window sets
-  ``parse_err`` without the ``tunnel`` flag. A VXLAN, GENEVE or GRE header cut
-  by the window also leaves the ``tunnel`` flag clear, although its port or
-  protocol matched.
-
 Line and branch coverage
 ------------------------
 
@@ -431,26 +410,6 @@ table written (README, Verification results), so no later run is recorded.
 Failing tests
 -------------
 
-Each test below fails and stays in the suite. ``make test`` reports it as a
-known failure rather than failing.
-
-* test: lookup_parse_plain/1
-* test: lookup_parse_tunnel/1
-
-Both fail on frames whose IPv6 extension header is cut by the frame end or
-by the window (four cuts of a frame with destination options and a fragment
-header, on both ports of both instances, and of the inner IPv6 header under
-GRE). The result has ``parse_err`` as expected, but the outer (or inner) IP
-protocol reads 0 instead of the next header of the last header that fit
-(60 or 44), and where no extension header fits, the extension header bit of
-the L3 info is set. The tests read the protocol as a field of the header
-that fit, by the rule that the fields of earlier headers stay. The parser
-reads it as the protocol at the end of the extension chain, which depends on
-the cut header. The specification does not say which. Every other case of
-the two tests passes, but while they are listed, a new fault in those cases
-is reported as known too.
-
-The same tests changed the reference model in one point on which the
-specification is silent. A GRE header in a non-first IPv4 or IPv6 fragment
-is not recognised as a tunnel, as in the parser, because such a fragment
-carries no header at the start of its payload.
+No test of ``make test`` fails. A test listed here as ``test: <name>/<seed>``
+would still run, and ``make test`` would report it as a known failure rather
+than failing.

@@ -435,12 +435,7 @@ update_segment_order       Rules on the same ports at a higher index in earlier 
 =========================  ===============================================================
 
 The tests from ``update_framing`` on keep line-rate frames on every tap
-while they send their commands. ``lookup_parse_plain`` and
-``lookup_parse_tunnel`` fail on frames whose IPv6 extension header is cut,
-on which the parser and the tests read the IP protocol differently, and
-``lookup_parse_tunnel`` also fails on GTP-U frames whose extension header is
-cut or has length 0, on which the parser clears the tunnel fields. Both are
-listed as known failures in :doc:`known_issues` (Failing tests).
+while they send their commands.
 
 The parse rules of :doc:`interface` for headers that are cut or malformed
 are held by these directed cases of ``lookup_parse_plain`` (plain) and
