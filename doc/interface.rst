@@ -196,8 +196,11 @@ The parser recognises outer Ethernet with up to two VLAN tags (TPID 0x8100 or
 0x88A8, in either order), IPv4 with options, and IPv6 with up to two extension
 headers (hop-by-hop, routing, destination options, fragment). It extracts
 TCP ports and flags, UDP and SCTP ports, and ICMP and ICMPv6 type and code.
-Non-first fragments have no L4 fields. A third IPv6 extension header stops the
-parse with L4 type "other" and the header's type as the protocol.
+A non-first IPv4 or IPv6 fragment ends the parse at its IPv4 header or its
+fragment header. It has L4 type "other", the IPv4 protocol or the fragment
+header's next header as its IP protocol, and no L4 fields, and the bytes behind it are payload, so they set no
+parse error and are not read as headers. A third IPv6 extension header stops
+the parse with L4 type "other" and the header's type as the protocol.
 An L4 header fits when the bytes that the parser extracts lie in the
 captured bytes: 14 for TCP (ports, sequence and acknowledgment numbers,
 offset and flags), 4 for UDP and SCTP, and 2 for ICMP and ICMPv6. A TCP
@@ -215,11 +218,15 @@ optional fields are present when any of E, S or PN is set, up to two
 extension headers are skipped, and the inner header is IPv4 or IPv6 by its
 version nibble. A third extension header stops the parse after the GTP-U
 header, which keeps its tunnel fields, with no inner header and no parse
-error. A GTP-U extension header that ends past the captured bytes or has a
-length of 0 sets ``parse_err``, and the GTP-U header, which fit, keeps its
+error. A GTP-U message of another type is not a tunnel, and only its
+8-byte mandatory header is checked against the captured bytes. A GTP-U
+extension header that ends past the captured bytes or has a length of 0
+sets ``parse_err``, and the GTP-U header, which fit, keeps its
 TEID, its tunnel type and the ``tunnel`` flag, while the inner headers read
 as 0. The inner L2, L3 and L4 headers are parsed as the outer ones.
-Tunnels are not recognised inside a tunnel.
+Where a tunnel carries IP with no Ethernet header (GENEVE or GRE with an IP
+protocol type, or GTP-U), the inner EtherType is written with the inner IP
+header, so it reads as 0 when that header is cut. Tunnels are not recognised inside a tunnel.
 
 The captured bytes are the first 128 bytes of the frame, or the whole frame
 when it is shorter. The parse stops at the first header that it cannot
@@ -228,14 +235,17 @@ window, or a malformed header (IPv4 IHL under 5, or an IP version that does
 not match the EtherType or the GTP-U inner header). A cut or malformed
 header sets ``parse_err``. The fields read from headers that fit stay, and
 the fields of the header where the parse stopped, and of everything behind
-it, read as 0. The parse error is counted per port.
+it, read as 0, but for the L4 type "other" of a third extension header. The
+parse error is counted per port.
 
-An IPv6 extension header that is cut or malformed, outer or inner under any
-tunnel, sets ``parse_err``, and as for a third extension header the IP
-protocol gives its type (the next header value of the last header that fit,
-for example 60 or 44). The extension header bit of the L3 info counts only
-the extension headers that fit, so it is clear when the first one is cut,
-and the L4 fields are 0. A tunnel header that is itself cut (VXLAN, the
+An IPv6 extension header that is cut, outer or inner under any tunnel, sets
+``parse_err``. The IP protocol gives its type (the next header value of the
+last header that fit, for example 60 or 44), as it does for a third
+extension header, but the L4 type and the L4 fields are 0. The extension
+header bit of the L3 info is set only when at least one extension header
+fits, so it is clear when the first one is cut. No field of an extension
+header other than its length is checked, so an extension header is never
+malformed. A tunnel header that is itself cut (VXLAN, the
 GENEVE base header or its options, GRE with its optional fields, or GTP-U of
 any message type) leaves ``tunnel`` clear and its tunnel fields 0, although
 its UDP port or IP protocol matched.
