@@ -409,6 +409,39 @@ def main():
         add(f"gtpu-ext-{'-'.join(map(str, lengths))}-past-window",
             gtpu_frame(lengths, "v4", "v6", under))
 
+    # GRE with a sequence number, whole and cut inside the sequence number
+    for key, checksum, proto in ((True, False, 0x0800), (False, True, 0x86DD),
+                                 (True, True, 0x0800)):
+        header = GRE(proto=proto, chksum_present=int(checksum), key_present=int(key),
+                     seqnum_present=1, sequence_number=rng.randrange(1 << 32))
+        if key:
+            header.key = rng.randrange(1 << 32)
+        payload = inner_ip("v4" if proto == 0x0800 else "v6", "tcp")
+        add(f"gre-seq-k{int(key)}-c{int(checksum)}-{proto:04x}",
+            l2([]) / IP(src=ipv4(), dst=ipv4(), proto=47) / header / payload)
+    data = bytes(l2([]) / IP(src=ipv4(), dst=ipv4(), proto=47) /
+                 GRE(proto=0x0800, key_present=1, key=rng.randrange(1 << 32), seqnum_present=1) /
+                 inner_ip("v4", "udp"))
+    frames.append(("gre-seq-k1-c0-cut2", data[:14 + 20 + 8 + 2]))
+
+    # Inner IP headers cut under tunnels that carry IP directly
+    inner = bytes(inner_ip("v4", "udp"))
+    data = bytes(l2([]) / IP(src=ipv4(), dst=ipv4()) / UDP(sport=high_port(), dport=6081) /
+                 GENEVE(vni=rng.randrange(1 << 24), proto=0x0800) / inner)
+    frames.append(("geneve-0800-inner-cut10", data[:14 + 20 + 8 + 8 + 10]))
+    data = bytes(l2([]) / IP(src=ipv4(), dst=ipv4(), proto=47) / GRE(proto=0x86DD) /
+                 inner_ip("v6", "tcp"))
+    frames.append(("gre-86dd-inner-cut20", data[:14 + 20 + 4 + 20]))
+    data = bytes(l2([]) / IP(src=ipv4(), dst=ipv4()) / UDP(sport=high_port(), dport=2152) /
+                 Raw(gtpu_header(rng.randrange(1 << 32), inner)))
+    frames.append(("gtpu-v4-inner-cut10", data[:14 + 20 + 8 + 8 + 10]))
+
+    # Extension headers behind a non-first IPv6 fragment, whole and cut
+    tail = l3v6(("frag_later", "dest"), [8, 16]) / l4("tcp", v6=True)
+    data = bytes(l2([]) / tail)
+    frames.append(("v6-frag_later-dest-tcp", data))
+    frames.append(("v6-frag_later-dest-cut5", data[:14 + 40 + 8 + 5]))
+
     # Write the capture and the frame names
     with open(OUTPUT, "wb") as capture:
         capture.write(struct.pack("<IHHiIII", 0xA1B2C3D4, 2, 4, 0, 0, 65535, ETHERNET_LINK))
