@@ -201,6 +201,10 @@ class Model:
                 next_header = self.byte(position)
                 position += size
                 count += 1
+
+                # A non-first fragment ends the parse, the bytes behind it are payload
+                if state == "later":
+                    break
             self.put(block, PROTO, bytes([next_header]))
             return position, next_header, state
         return None
@@ -241,8 +245,8 @@ class Model:
                 self.error()
                 return None
             flags = self.byte(offset)
-            checksum, key = bool(flags & 0x80), bool(flags & 0x20)
-            size = 4 + 4 * checksum + 4 * key
+            checksum, key, sequence = bool(flags & 0x80), bool(flags & 0x20), bool(flags & 0x10)
+            size = 4 + 4 * checksum + 4 * key + 4 * sequence
             if not self.fits(offset, size):
                 self.error()
                 return None
@@ -347,13 +351,16 @@ class Model:
                 return
             self.flags |= 1 << PF_INNER_L2
         elif inner_type in (0x0800, 0x86DD):
-            self.put(INNER, ETYPE, struct.pack("!H", inner_type))
             l2 = (offset, inner_type)
         else:
             return
         l3 = self.l3(INNER, *l2)
         if not l3:
             return
+
+        # Write the inner EtherType of a tunnel without inner Ethernet with its IP header
+        if inner_type != 0x6558:
+            self.put(INNER, ETYPE, struct.pack("!H", inner_type))
         self.flags |= 1 << PF_INNER_L3
         if l3[2] != "cut" and self.l4(INNER, *l3):
             self.flags |= 1 << PF_INNER_L4
