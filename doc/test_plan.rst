@@ -464,6 +464,12 @@ L4 fit                     TCP under IHL 15, ICMP and SCTP over IPv4, and UDP ov
 GRE in a fragment          GRE with its inner headers in a non-first IPv4 fragment and a
                            non-first IPv6 fragment, and in first fragments of both, which
                            are tunnels (tunnel).
+Non-first fragment         A non-first IPv6 fragment header followed by destination
+                           options that name TCP as their next header, whole and cut 1,
+                           5 and 15 bytes into the options (plain). Each case checks that
+                           the IP protocol is the fragment header's next header (60),
+                           that the L4 type is "other" with no L4 fields, and that
+                           ``parse_err`` is clear.
 =========================  ===============================================================
 
 Random policy

@@ -228,11 +228,8 @@ class Builder {
         }
         return false;
       }
-      b.push_back(next);
+      write_ext(ip, type, next);
       if (type == 44) {
-        b.push_back(0);
-        put(b, 2, ip.frag);
-        put(b, 4, 0xABCD0001u);
         const uint16_t word = ip.frag;
         non_first = (word >> 3) != 0;
         const bool more = word & 1u;
@@ -246,12 +243,20 @@ class Builder {
           hv_put(hv, base + DEF_L_FRAG, 2, word);
         });
       } else {
-        b.push_back(static_cast<uint8_t>(ip.ext_units));
-        for (int i = 0; i < 8 * ip.ext_units + 6; ++i) b.push_back(i == 0 ? 1 : 0);
         layer(size(), false, [=](Hv& hv) {
           hv[base + DEF_L_PROTO] = next;
           hv[base + DEF_L_L3INFO] |= 1u << DEF_L3I_EXT;
         });
+      }
+
+      // End the parse at a non-first fragment. The headers behind it are payload, so they get
+      // no layers and a cut inside them sets no parse error.
+      if (non_first && e + 1 < ext_count) {
+        if (!inner) stopped_ = true;
+        layer(size(), false, [=](Hv& hv) { hv[base + DEF_L_L4TYPE] = DEF_L4_OTHER; });
+        for (int r = e + 1; r < ext_count; ++r)
+          write_ext(ip, ip.ext[r], r + 1 < ext_count ? ip.ext[r + 1] : final_proto);
+        return false;
       }
     }
     const bool known = final_proto == kProtoTcp || final_proto == kProtoUdp ||
@@ -262,6 +267,20 @@ class Builder {
       return false;
     }
     return true;
+  }
+
+  // Write one IPv6 extension header
+  void write_ext(const IpSpec& ip, uint8_t type, uint8_t next) {
+    std::vector<uint8_t>& b = pkt_.bytes;
+    b.push_back(next);
+    if (type == 44) {
+      b.push_back(0);
+      put(b, 2, ip.frag);
+      put(b, 4, 0xABCD0001u);
+      return;
+    }
+    b.push_back(static_cast<uint8_t>(ip.ext_units));
+    for (int i = 0; i < 8 * ip.ext_units + 6; ++i) b.push_back(i == 0 ? 1 : 0);
   }
 
   bool add_l4(const L4Spec& l4, int base, bool inner) {

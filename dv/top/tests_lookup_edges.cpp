@@ -225,6 +225,24 @@ void check_kept_tunnel(Bench& bench, const std::vector<Case>& cases, size_t firs
   }
 }
 
+// Check in the model that the cases from first on end their parse at a non-first IPv6 fragment,
+// so that a cut inside the headers behind it sets no parse error
+void check_later_fragment(Bench& bench, const std::vector<Case>& cases, size_t first) {
+  for (size_t n = first; n < cases.size(); ++n) {
+    Packet p = build_packet(cases[n].spec);
+    if (cases[n].cut > 0) p.bytes.resize(static_cast<size_t>(cases[n].cut));
+    bool perr = false;
+    const Hv hv = captured(p, &perr);
+    const int o = DEF_HV_OUTER;
+    const uint8_t fragment_next = cases[n].spec.ip.ext[1];
+    if (perr || hv[o + DEF_L_PROTO] != fragment_next || hv[o + DEF_L_L4TYPE] != DEF_L4_OTHER ||
+        hv_get(hv, o + DEF_L_SPORT, 5) != 0 || hv_get(hv, o + DEF_L_ICMPTYPE, 2) != 0 ||
+        ((hv_pflags(hv) >> DEF_PF_OUTER_L4) & 1u))
+      bench.error("case " + std::to_string(n) + " (" + cases[n].what +
+                  ") does not end its parse at the non-first fragment in the model");
+  }
+}
+
 // Send every case on both ports, then again with port 0 overdriven
 void run_parse_cases(Bench& bench, const std::vector<Case>& cases) {
   bench.power_up();
@@ -465,6 +483,18 @@ std::vector<Case> plain_cases(Bench& bench) {
   v6ext.ip.frag = 0x0001;
   v6ext.l2.vlans = 1;
   add_cuts(cases, v6ext, "IPv6 destination options and first fragment");
+
+  // Destination options behind a non-first fragment, whole and cut inside them
+  PacketSpec later = plain(6, DEF_L4_TCP);
+  later.ip.ext = {44, 60};
+  later.ip.frag = 0x0008;
+  later.length = 120;
+  const size_t later_first = cases.size();
+  const std::string later_what = "IPv6 non-first fragment and destination options";
+  cases.push_back({later, 0, later_what});
+  for (int cut : {14 + 40 + 8 + 1, 14 + 40 + 8 + 5, 14 + 40 + 8 + 15})
+    cases.push_back({later, cut, later_what + " cut at " + std::to_string(cut)});
+  check_later_fragment(bench, cases, later_first);
 
   // IP length fields that end before the L4 header, or claim far more than the frame
   PacketSpec short_total = plain(4, DEF_L4_TCP);
