@@ -277,7 +277,7 @@ module dfc_cntmtr #(
       .fix_color    (fix_color),
       .fix_delta    (fix_delta),
       .cfg_valid    (mtr_write),
-      .cfg_meter    (upd_addr[METER_W-1:0]),
+      .cfg_meter    (upd_addr[`DFC_UPD_MTR_METER+:METER_W]),
       .cfg_cir      (upd_data[`DFC_UPD_MTR_CIR+:`DFC_MTR_RATE_W]),
       .cfg_pir      (upd_data[`DFC_UPD_MTR_PIR+:`DFC_MTR_RATE_W]),
       .cfg_cbs      (upd_data[`DFC_UPD_MTR_CBS+:`DFC_MTR_BURST_W]),

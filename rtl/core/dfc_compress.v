@@ -34,10 +34,10 @@ module dfc_compress #(
     output wire                       upd_rsp_valid,
     output wire [ `DFC_UPD_RSP_W-1:0] upd_rsp_data,
 
-    input  wire [`DFC_TGT_W-1:0] vq_target,
-    input  wire [           1:0] vq_stage,
-    input  wire [           4:0] vq_addr,
-    output wire [         127:0] vq_vis
+    input  wire [   `DFC_TGT_W-1:0] vq_target,
+    input  wire [              1:0] vq_stage,
+    input  wire [`DFC_UPD_VQ_W-1:0] vq_addr,
+    output wire [            127:0] vq_vis
 );
 
   // Refuse unsupported table sizes
@@ -75,9 +75,6 @@ module dfc_compress #(
   localparam REQ_DATA_W = `DFC_UPD_LPM_DATA_W;
   localparam REQ_ADDR_W = `DFC_UPD_LPM_TABLE + LPM_TABLE_W;
   localparam CLASS_BYTE_W = 8;
-
-  // Query address
-  localparam VQ_RANGE_BIT = 4;
 
   function integer lpm_width;
     input integer table_index;
@@ -350,12 +347,12 @@ module dfc_compress #(
   always @* begin
     vq_vis_next = 128'd0;
     if (vq_target == `DFC_TGT_COMPRESS) begin
-      if (vq_addr[VQ_RANGE_BIT]) begin
-        if (vq_addr[3:0] < RNG_FIELDS) begin
-          vq_vis_next[RNG_VIS_W-1:0] = rng_vis_all[RNG_VIS_W*vq_addr[0]+:RNG_VIS_W];
+      if (vq_addr[`DFC_UPD_VQ_RANGE]) begin
+        if (vq_addr[`DFC_UPD_VQ_INDEX+:`DFC_UPD_VQ_INDEX_W] < RNG_FIELDS) begin
+          vq_vis_next[RNG_VIS_W-1:0] = rng_vis_all[RNG_VIS_W*vq_addr[`DFC_UPD_VQ_INDEX]+:RNG_VIS_W];
         end
       end else begin
-        vq_vis_next[LPM_VIS_W-1:0] = lpm_vis_query[LPM_VIS_W*vq_addr[3:0]+:LPM_VIS_W];
+        vq_vis_next[LPM_VIS_W-1:0] = lpm_vis_query[LPM_VIS_W*vq_addr[`DFC_UPD_VQ_INDEX+:`DFC_UPD_VQ_INDEX_W]+:LPM_VIS_W];
       end
     end
   end

@@ -376,7 +376,7 @@ module dfc_core #(
       .upd_rsp_data   (cmp_rsp_data),
       .vq_target      (vq_target),
       .vq_stage       (vq_stage),
-      .vq_addr        (vq_addr[4:0]),
+      .vq_addr        (vq_addr[`DFC_UPD_VQ_W-1:0]),
       .vq_vis         (cmp_vq_vis)
   );
 

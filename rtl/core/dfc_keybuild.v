@@ -129,7 +129,7 @@ module dfc_keybuild #(
       reg  [PROF_W-1:0] profile_reg;
       wire              written;
 
-      assign written = write_profile && upd_vis_we[COPY_EPOCH] && (upd_addr[GROUP_W-1:0] == GROUP[GROUP_W-1:0]);
+      assign written = write_profile && upd_vis_we[COPY_EPOCH] && (upd_addr[`DFC_UPD_GROUP+:GROUP_W] == GROUP[GROUP_W-1:0]);
 
       always @(posedge clk) begin
         if (rst_profiles[COPY_EPOCH]) begin
@@ -240,7 +240,7 @@ module dfc_keybuild #(
     1'b0,
     upd_vis_val,
     upd_mask,
-    upd_addr[`DFC_UPD_ADDR_W-1:GROUP_W],
+    upd_addr[`DFC_UPD_ADDR_W-1:`DFC_UPD_GROUP+GROUP_W],
     upd_data[`DFC_UPD_DATA_W-1:PROF_W]
   };
 

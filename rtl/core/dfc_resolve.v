@@ -49,7 +49,7 @@ module dfc_resolve #(
   localparam LS_W = `DFC_LS_W;
   localparam INDEX_W = 11;
   localparam BANKS = 4;
-  localparam BANK_SEL_W = 2;
+  localparam BANK_SEL_W = `DFC_UPD_ACT_SLOT_W;
   localparam RULES = WC_RULES + `DFC_WC_SPARE_SEGS * `DFC_WC_SEG_RULES;
   localparam BANK_DEPTH = RULES / BANKS;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
@@ -66,8 +66,8 @@ module dfc_resolve #(
   );
 
   // Action and lookup state fields
-  localparam FATE_W = 2;
-  localparam STAGE_W = 2;
+  localparam FATE_W = `DFC_ACT_FATE_W;
+  localparam STAGE_W = `DFC_ACT_JUMP_STAGE_W;
   localparam QUEUE_W = `DFC_ACT_QUEUE_W;
   localparam MARK_W = `DFC_ACT_JUMP_V - `DFC_ACT_MARK;
   localparam MTR_W = `DFC_ACT_MTR_W;
@@ -165,10 +165,10 @@ module dfc_resolve #(
         end
       end
       if (write_default && req_vis_we_reg[0]) begin
-        default_reg[{1'b0, req_addr_reg[GROUP_W-1:0]}] <= req_data_reg[ACT_W-1:0];
+        default_reg[{1'b0, req_addr_reg[`DFC_UPD_GROUP+:GROUP_W]}] <= req_data_reg[ACT_W-1:0];
       end
       if (write_default && req_vis_we_reg[1]) begin
-        default_reg[{1'b1, req_addr_reg[GROUP_W-1:0]}] <= req_data_reg[ACT_W-1:0];
+        default_reg[{1'b1, req_addr_reg[`DFC_UPD_GROUP+:GROUP_W]}] <= req_data_reg[ACT_W-1:0];
       end
     end
   end
@@ -202,7 +202,7 @@ module dfc_resolve #(
 
     assign read_bank = lookup_1_reg && wc_hit_1_reg && (wc_index_1_reg[BANK_SEL_W-1:0] == b);
     assign write_bank = write_actions && req_mask_reg[b];
-    assign address = write_actions ? req_addr_reg[BANK_SEL_W+:BANK_ADDR_W] :
+    assign address = write_actions ? req_addr_reg[`DFC_UPD_ACT_ROW+:BANK_ADDR_W] :
         wc_index_1_reg[BANK_SEL_W+:BANK_ADDR_W];
 
     dfc_ram_sp #(

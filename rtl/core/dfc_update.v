@@ -97,13 +97,13 @@ module dfc_update #(
   wire                               next_bank;
   wire                               head_pop;
   wire [      `DFC_CMD_OPCODE_W-1:0] small_opcode;
-  wire [                        7:0] small_status;
+  wire [              `DFC_ST_W-1:0] small_status;
   wire [         `DFC_CMD_TAG_W-1:0] small_tag;
   wire [       `DFC_CMD_STAGE_W-1:0] small_stage;
   wire [             `DFC_CMD_W-1:0] small_beat0;
   wire [           3*`DFC_CMD_W-1:0] small_ext;
   wire [       2*`DFC_CMD_TAG_W-1:0] bank_tag;
-  wire [                    2*8-1:0] bank_status;
+  wire [            2*`DFC_ST_W-1:0] bank_status;
   wire [     2*`DFC_CMD_STAGE_W-1:0] bank_stage;
   wire [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment;
   wire [            2*SEG_RULES-1:0] bank_rules;
@@ -117,15 +117,15 @@ module dfc_update #(
   wire                               writer_start;
   wire                               writer_bank;
   wire [                        1:0] writer_stage;
-  wire [                        4:0] writer_segment;
+  wire [  `DFC_UPD_WC_SEGMENT_W-1:0] writer_segment;
   wire [              SEG_RULES-1:0] writer_rules;
   wire                               writer_release;
   wire                               writer_idle;
   wire                               writer_finished;
   wire                               writer_vis_set;
   wire                               read_bank;
-  wire [                        3:0] read_row;
-  wire [                        3:0] read_group;
+  wire [      `DFC_UPD_WC_ROW_W-1:0] read_row;
+  wire [      `DFC_UPD_WC_ROW_W-1:0] read_group;
   wire [              SEG_RULES-1:0] read_rules;
   wire [        `DFC_UPD_DATA_W-1:0] row_bits;
   wire [           4*`DFC_ACT_W-1:0] group_actions;
@@ -136,7 +136,7 @@ module dfc_update #(
   wire                               exact_move;
   wire [                        1:0] exact_stage;
   wire                               exact_done;
-  wire [                        7:0] exact_status;
+  wire [              `DFC_ST_W-1:0] exact_status;
   wire [                       31:0] exact_info;
   wire [          `DFC_EX_KEY_W-1:0] exact_key;
   wire [             `DFC_ACT_W-1:0] exact_action;
@@ -538,15 +538,15 @@ module dfc_update #(
   assign m_cpl_tdata  = {{(`DFC_CPL_W - CPL_ENTRY_W) {1'b0}}, cpl_head};
 
   // Statistic pulses
-  reg        ev_cmd_done_reg;
-  reg  [6:0] ev_cmd_err_reg;
-  reg        ev_commit_reg;
-  reg        ev_ex_refused_reg;
-  wire [7:0] cpl_status;
-  wire [7:0] cpl_opcode;
+  reg                          ev_cmd_done_reg;
+  reg  [                  6:0] ev_cmd_err_reg;
+  reg                          ev_commit_reg;
+  reg                          ev_ex_refused_reg;
+  wire [        `DFC_ST_W-1:0] cpl_status;
+  wire [`DFC_CMD_OPCODE_W-1:0] cpl_opcode;
 
-  assign cpl_status = cpl_entry[`DFC_CPL_STATUS+:8];
-  assign cpl_opcode = cpl_entry[`DFC_CPL_OPCODE+:8];
+  assign cpl_status = cpl_entry[`DFC_CPL_STATUS+:`DFC_ST_W];
+  assign cpl_opcode = cpl_entry[`DFC_CPL_OPCODE+:`DFC_CMD_OPCODE_W];
 
   always @(posedge clk) begin
     if (engine_rst) begin

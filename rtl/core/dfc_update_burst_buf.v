@@ -13,8 +13,8 @@ module dfc_update_burst_buf (
     input  wire [       `DFC_CMD_W-1:0] store_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                         read_bank,
-    input  wire [                  3:0] read_row,
-    input  wire [                  3:0] read_group,
+    input  wire [`DFC_UPD_WC_ROW_W-1:0] read_row,
+    input  wire [`DFC_UPD_WC_ROW_W-1:0] read_group,
     input  wire [`DFC_WC_SEG_RULES-1:0] read_rules,
     output reg  [  `DFC_UPD_DATA_W-1:0] row_bits,
     output reg  [     4*`DFC_ACT_W-1:0] group_actions
@@ -24,6 +24,8 @@ module dfc_update_burst_buf (
   localparam KEY_W = `DFC_WC_KEY_W;
   localparam ACT_W = `DFC_ACT_W;
   localparam STRIDES = `DFC_WC_STRIDES;
+  localparam ROW_W = `DFC_UPD_WC_ROW_W;
+  localparam ROW_RULES = 1 << `DFC_UPD_ACT_SLOT_W;
   localparam ENTRIES = 2 * SEG_RULES;
 
   // Every rule of a bank is read at once to build a row, so the buffer is kept in flops
@@ -58,18 +60,18 @@ module dfc_update_burst_buf (
       mask = read_bank ? mask_bits[(SEG_RULES+rule)*KEY_W+:KEY_W] : mask_bits[rule*KEY_W+:KEY_W];
       for (stride = 0; stride < STRIDES; stride = stride + 1) begin
         row_bits[SEG_RULES*stride+rule] = read_rules[rule] &&
-            (((read_row ^ value[4*stride+:4]) & mask[4*stride+:4]) == 4'd0);
+            (((read_row ^ value[ROW_W*stride+:ROW_W]) & mask[ROW_W*stride+:ROW_W]) == {ROW_W{1'b0}});
       end
     end
   end
 
   // Read the four actions of one group
-  wire [4:0] group_entry;
+  wire [ROW_W:0] group_entry;
 
   assign group_entry = {read_bank, read_group};
 
   always @* begin
-    group_actions = action_bits[group_entry*4*ACT_W+:4*ACT_W];
+    group_actions = action_bits[group_entry*ROW_RULES*ACT_W+:ROW_RULES*ACT_W];
   end
 
 endmodule

@@ -26,13 +26,13 @@ module dfc_update_decode #(
     output wire                               next_bank,
     input  wire                               head_pop,
     output wire [      `DFC_CMD_OPCODE_W-1:0] small_opcode,
-    output wire [                        7:0] small_status,
+    output wire [              `DFC_ST_W-1:0] small_status,
     output wire [         `DFC_CMD_TAG_W-1:0] small_tag,
     output wire [       `DFC_CMD_STAGE_W-1:0] small_stage,
     output wire [             `DFC_CMD_W-1:0] small_beat0,
     output wire [           3*`DFC_CMD_W-1:0] small_ext,
     output wire [       2*`DFC_CMD_TAG_W-1:0] bank_tag,
-    output wire [                    2*8-1:0] bank_status,
+    output wire [            2*`DFC_ST_W-1:0] bank_status,
     output wire [     2*`DFC_CMD_STAGE_W-1:0] bank_stage,
     output wire [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment,
     output wire [    2*`DFC_WC_SEG_RULES-1:0] bank_rules,
@@ -142,14 +142,14 @@ module dfc_update_decode #(
   // Storage
   reg                               small_busy_reg;
   reg [      `DFC_CMD_OPCODE_W-1:0] small_opcode_reg;
-  reg [                        7:0] small_status_reg;
+  reg [              `DFC_ST_W-1:0] small_status_reg;
   reg [         `DFC_CMD_TAG_W-1:0] small_tag_reg;
   reg [       `DFC_CMD_STAGE_W-1:0] small_stage_reg;
   reg [             `DFC_CMD_W-1:0] small_beat0_reg;
   reg [                  EXT_W-1:0] small_ext_reg;
   reg [                        1:0] bank_busy_reg;
   reg [       2*`DFC_CMD_TAG_W-1:0] bank_tag_reg;
-  reg [                    2*8-1:0] bank_status_reg;
+  reg [            2*`DFC_ST_W-1:0] bank_status_reg;
   reg [     2*`DFC_CMD_STAGE_W-1:0] bank_stage_reg;
   reg [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment_reg;
   reg [            2*SEG_RULES-1:0] bank_rules_reg;
@@ -176,7 +176,7 @@ module dfc_update_decode #(
   reg  [                  7:0] beat0_expected;
   reg                          beat0_known;
   reg                          arg_bad;
-  reg  [                  7:0] status_now;
+  reg  [        `DFC_ST_W-1:0] status_now;
 
   assign op_now = in_cmd_reg ? cur_opcode_reg : beat_opcode;
   assign index_now = in_cmd_reg ? beat_reg : 9'd0;
@@ -189,14 +189,14 @@ module dfc_update_decode #(
   function action_bad;
     input [`DFC_ACT_W-1:0] action;
     input [`DFC_CMD_STAGE_W-1:0] stage;
-    reg [1:0] jump_stage;
-    reg [1:0] cnt_bank;
+    reg [`DFC_ACT_JUMP_STAGE_W-1:0] jump_stage;
+    reg [`DFC_ACT_CNT_BANK_W-1:0] cnt_bank;
     reg [COUNTER_W-1:0] cnt_index;
     reg [`DFC_ACT_MTR_W-1:0] meter;
     reg [`DFC_ACT_QUEUE_W-1:0] queue;
     begin
-      jump_stage = action[`DFC_ACT_JUMP_STAGE+:2];
-      cnt_bank = action[`DFC_ACT_CNT+`DFC_ACT_CNT_W-2+:2];
+      jump_stage = action[`DFC_ACT_JUMP_STAGE+:`DFC_ACT_JUMP_STAGE_W];
+      cnt_bank = action[`DFC_ACT_CNT_BANK+:`DFC_ACT_CNT_BANK_W];
       cnt_index = action[`DFC_ACT_CNT+:COUNTER_W];
       meter = action[`DFC_ACT_MTR+:`DFC_ACT_MTR_W];
       queue = action[`DFC_ACT_QUEUE+:`DFC_ACT_QUEUE_W];
@@ -205,14 +205,14 @@ module dfc_update_decode #(
           ((DIRECTION == DIR_RECEIVE) && action[`DFC_ACT_CNT_V] && (cnt_bank != stage)) ||
           (action[`DFC_ACT_CNT_V] && ({1'b0, cnt_index} >= COUNTER_LIMIT)) ||
           (action[`DFC_ACT_MTR_V] && ({7'd0, meter} >= METER_LIMIT)) ||
-          ((action[`DFC_ACT_FATE+:2] == `DFC_FATE_RSS) && ({1'b0, queue} >= CONTEXT_LIMIT));
+          ((action[`DFC_ACT_FATE+:`DFC_ACT_FATE_W] == `DFC_FATE_RSS) && ({1'b0, queue} >= CONTEXT_LIMIT));
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Prefix table field width
-  function [7:0] lpm_width;
-    input [3:0] table_id;
+  function [`DFC_CMD_LPM_LENGTH_W-1:0] lpm_width;
+    input [`DFC_CMD_LPM_TABLE_W-1:0] table_id;
     begin
       case (table_id)
         `DFC_CLS_O_ETYPE, `DFC_CLS_I_ETYPE: lpm_width = WIDTH_ETYPE;
@@ -228,8 +228,8 @@ module dfc_update_decode #(
 
   // Prefix table class code limit
   function lpm_class_bad;
-    input [3:0] table_id;
-    input [7:0] class_code;
+    input [`DFC_CMD_LPM_TABLE_W-1:0] table_id;
+    input [`DFC_CMD_LPM_CLASS_W-1:0] class_code;
     begin
       case (table_id)
         `DFC_CLS_O_ETYPE, `DFC_CLS_I_ETYPE: lpm_class_bad = (class_code >> `DFC_CLSW_ETYPE) != 8'd0;
@@ -542,7 +542,7 @@ module dfc_update_decode #(
       end
       if (push) begin
         if (burst_now) begin
-          bank_status_reg[8*bank_now+:8] <= status_now;
+          bank_status_reg[`DFC_ST_W*bank_now+:`DFC_ST_W] <= status_now;
         end else begin
           small_status_reg <= status_now;
         end

@@ -15,7 +15,7 @@ module dfc_update_exact #(
     input  wire [     `DFC_ACT_W-1:0] action,
     input  wire                       shadow_epoch,
     output wire                       done,
-    output wire [                7:0] status,
+    output wire [      `DFC_ST_W-1:0] status,
     output wire [               31:0] info,
     output wire                       req_valid,
     output wire [     `DFC_TGT_W-1:0] req_target,
@@ -56,25 +56,25 @@ module dfc_update_exact #(
   localparam [4:0] M_CLEAR = 5'd15;
   localparam [4:0] X_MOVE = 5'd16;
 
-  reg [             4:0] state_reg;
-  reg                    insert_reg;
-  reg [             1:0] stage_reg;
+  reg [                    4:0] state_reg;
+  reg                           insert_reg;
+  reg [                    1:0] stage_reg;
   // Search responses leave bits between the bucket fields unused
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [    SEARCH_W-1:0] search_reg;
+  reg [           SEARCH_W-1:0] search_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [`DFC_EXE_ALT-1:0] entry_reg;
-  reg [       STASH-1:0] pending_reg;
-  reg [             3:0] stash_index_reg;
-  reg                    stuck_reg;
-  reg [             3:0] stash_dirty_reg;
-  reg [             7:0] status_reg;
-  reg [            31:0] info_reg;
-  reg                    place_table_reg;
-  reg                    place_stash_reg;
-  reg [             1:0] place_way_reg;
-  reg [       BKT_W-1:0] place_bucket_reg;
-  reg [       BKT_W-1:0] place_alt_reg;
+  reg [       `DFC_EXE_ALT-1:0] entry_reg;
+  reg [              STASH-1:0] pending_reg;
+  reg [`DFC_UPD_EX_STASH_W-1:0] stash_index_reg;
+  reg                           stuck_reg;
+  reg [                    3:0] stash_dirty_reg;
+  reg [          `DFC_ST_W-1:0] status_reg;
+  reg [                   31:0] info_reg;
+  reg                           place_table_reg;
+  reg                           place_stash_reg;
+  reg [  `DFC_UPD_EX_WAY_W-1:0] place_way_reg;
+  reg [              BKT_W-1:0] place_bucket_reg;
+  reg [              BKT_W-1:0] place_alt_reg;
 
   // Lowest set bit
   function [1:0] lowest4;
@@ -161,19 +161,19 @@ module dfc_update_exact #(
       (place_table_reg ? `DFC_EXI_TABLE1 : `DFC_EXI_TABLE0);
 
   // Displacement search when both buckets are full
-  wire                       mover_start;
-  wire                       mover_done;
-  wire                       mover_found;
-  wire                       mover_place_table;
-  wire [                1:0] mover_place_way;
-  wire [          BKT_W-1:0] mover_place_bucket;
-  wire                       mover_req_valid;
-  wire [  `DFC_UPD_OP_W-1:0] mover_req_op;
-  wire [`DFC_UPD_ADDR_W-1:0] mover_req_addr;
-  wire [                1:0] mover_req_vis_we;
-  wire [                1:0] mover_req_vis_val;
-  wire [     `DFC_EXE_W-1:0] mover_req_entry;
-  wire                       mover_active;
+  wire                         mover_start;
+  wire                         mover_done;
+  wire                         mover_found;
+  wire                         mover_place_table;
+  wire [`DFC_UPD_EX_WAY_W-1:0] mover_place_way;
+  wire [            BKT_W-1:0] mover_place_bucket;
+  wire                         mover_req_valid;
+  wire [    `DFC_UPD_OP_W-1:0] mover_req_op;
+  wire [  `DFC_UPD_ADDR_W-1:0] mover_req_addr;
+  wire [                  1:0] mover_req_vis_we;
+  wire [                  1:0] mover_req_vis_val;
+  wire [       `DFC_EXE_W-1:0] mover_req_entry;
+  wire                         mover_active;
 
   assign mover_active = (state_reg == X_MOVE);
   assign mover_start = (state_reg == X_DECIDE) && insert_reg && !live0_any && !live1_any &&

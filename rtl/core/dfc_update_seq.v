@@ -16,7 +16,7 @@ module dfc_update_seq #(
     input  wire                               next_bank,
     output wire                               head_pop,
     input  wire [      `DFC_CMD_OPCODE_W-1:0] small_opcode,
-    input  wire [                        7:0] small_status,
+    input  wire [              `DFC_ST_W-1:0] small_status,
     input  wire [         `DFC_CMD_TAG_W-1:0] small_tag,
     input  wire [       `DFC_CMD_STAGE_W-1:0] small_stage,
     // Each opcode reads its own fields of the buffered beats
@@ -25,14 +25,14 @@ module dfc_update_seq #(
     input  wire [           3*`DFC_CMD_W-1:0] small_ext,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       2*`DFC_CMD_TAG_W-1:0] bank_tag,
-    input  wire [                    2*8-1:0] bank_status,
+    input  wire [            2*`DFC_ST_W-1:0] bank_status,
     input  wire [     2*`DFC_CMD_STAGE_W-1:0] bank_stage,
     input  wire [2*`DFC_CMD_WC_SEGMENT_W-1:0] bank_segment,
     input  wire [    2*`DFC_WC_SEG_RULES-1:0] bank_rules,
     output wire                               writer_start,
     output wire                               writer_bank,
     output wire [                        1:0] writer_stage,
-    output wire [                        4:0] writer_segment,
+    output wire [  `DFC_UPD_WC_SEGMENT_W-1:0] writer_segment,
     output wire [      `DFC_WC_SEG_RULES-1:0] writer_rules,
     output wire                               writer_release,
     input  wire                               writer_idle,
@@ -43,7 +43,7 @@ module dfc_update_seq #(
     output wire                               exact_move,
     output wire [                        1:0] exact_stage,
     input  wire                               exact_done,
-    input  wire [                        7:0] exact_status,
+    input  wire [              `DFC_ST_W-1:0] exact_status,
     input  wire [                       31:0] exact_info,
     input  wire                               bus_fire,
     output wire                               req_valid,
@@ -118,7 +118,7 @@ module dfc_update_seq #(
   reg  [      `DFC_CMD_OPCODE_W-1:0] opcode_reg;
   reg  [         `DFC_CMD_TAG_W-1:0] tag_reg;
   reg  [       `DFC_CMD_STAGE_W-1:0] stage_reg;
-  reg  [                        7:0] status_reg;
+  reg  [              `DFC_ST_W-1:0] status_reg;
   reg  [                       31:0] info_reg;
   reg  [                 DATA_W-1:0] data_reg;
   reg                                burst_reg;
@@ -158,11 +158,11 @@ module dfc_update_seq #(
   wire [     `DFC_CMD_STAGE_W-1:0] head_bank_stage;
   wire [`DFC_CMD_WC_SEGMENT_W-1:0] head_bank_segment;
   wire [            SEG_RULES-1:0] head_bank_rules;
-  wire [                      7:0] head_bank_status;
+  wire [            `DFC_ST_W-1:0] head_bank_status;
   wire [     `DFC_CMD_STAGE_W-1:0] next_bank_stage;
   wire [`DFC_CMD_WC_SEGMENT_W-1:0] next_bank_segment;
   wire [            SEG_RULES-1:0] next_bank_rules;
-  wire [                      7:0] next_bank_status;
+  wire [            `DFC_ST_W-1:0] next_bank_status;
   wire [            SEG_RULES-1:0] run_rules;
   wire [`DFC_CMD_WC_SEGMENT_W-1:0] run_segment;
   wire [     `DFC_CMD_STAGE_W-1:0] run_stage;
@@ -170,11 +170,11 @@ module dfc_update_seq #(
   assign head_bank_stage = bank_stage[`DFC_CMD_STAGE_W*head_bank+:`DFC_CMD_STAGE_W];
   assign head_bank_segment = bank_segment[`DFC_CMD_WC_SEGMENT_W*head_bank+:`DFC_CMD_WC_SEGMENT_W];
   assign head_bank_rules = bank_rules[SEG_RULES*head_bank+:SEG_RULES];
-  assign head_bank_status = bank_status[8*head_bank+:8];
+  assign head_bank_status = bank_status[`DFC_ST_W*head_bank+:`DFC_ST_W];
   assign next_bank_stage = bank_stage[`DFC_CMD_STAGE_W*next_bank+:`DFC_CMD_STAGE_W];
   assign next_bank_segment = bank_segment[`DFC_CMD_WC_SEGMENT_W*next_bank+:`DFC_CMD_WC_SEGMENT_W];
   assign next_bank_rules = bank_rules[SEG_RULES*next_bank+:SEG_RULES];
-  assign next_bank_status = bank_status[8*next_bank+:8];
+  assign next_bank_status = bank_status[`DFC_ST_W*next_bank+:`DFC_ST_W];
   assign run_rules = bank_rules[SEG_RULES*bank_reg+:SEG_RULES];
   assign run_segment = bank_segment[`DFC_CMD_WC_SEGMENT_W*bank_reg+:`DFC_CMD_WC_SEGMENT_W];
   assign run_stage = bank_stage[`DFC_CMD_STAGE_W*bank_reg+:`DFC_CMD_STAGE_W];
@@ -434,6 +434,25 @@ module dfc_update_seq #(
     end
   end
 
+  // Build visibility query addresses
+  function [`DFC_UPD_ADDR_W-1:0] segment_query;
+    input [`DFC_UPD_WC_SEGMENT_W-1:0] segment;
+    begin
+      segment_query = {`DFC_UPD_ADDR_W{1'b0}};
+      segment_query[`DFC_UPD_VQ_SEGMENT+:`DFC_UPD_WC_SEGMENT_W] = segment;
+    end
+  endfunction
+
+  function [`DFC_UPD_ADDR_W-1:0] table_query;
+    input [`DFC_UPD_VQ_INDEX_W-1:0] index;
+    input range;
+    begin
+      table_query = {`DFC_UPD_ADDR_W{1'b0}};
+      table_query[`DFC_UPD_VQ_INDEX+:`DFC_UPD_VQ_INDEX_W] = index;
+      table_query[`DFC_UPD_VQ_RANGE] = range;
+    end
+  endfunction
+
   // Query address and the early burst check
   always @(posedge clk) begin
     if (rst) begin
@@ -451,7 +470,7 @@ module dfc_update_seq #(
             early_state_reg <= E_QUERY;
             vq_target_reg   <= `DFC_TGT_WCAM;
             vq_stage_reg    <= next_bank_stage;
-            vq_addr_reg     <= {{(`DFC_UPD_ADDR_W - 5) {1'b0}}, next_bank_segment};
+            vq_addr_reg     <= segment_query(next_bank_segment);
           end
         end
         E_QUERY: begin
@@ -478,19 +497,19 @@ module dfc_update_seq #(
         if (head_burst) begin
           vq_target_reg <= `DFC_TGT_WCAM;
           vq_stage_reg  <= head_bank_stage;
-          vq_addr_reg   <= {{(`DFC_UPD_ADDR_W - 5) {1'b0}}, head_bank_segment};
+          vq_addr_reg   <= segment_query(head_bank_segment);
         end else if ((small_opcode == `DFC_OP_LPM_WRITE) || (small_opcode == `DFC_OP_LPM_DELETE)) begin
           vq_target_reg <= `DFC_TGT_COMPRESS;
           vq_stage_reg  <= 2'd0;
-          vq_addr_reg   <= {{(`DFC_UPD_ADDR_W - 4) {1'b0}}, arg_table};
+          vq_addr_reg   <= table_query(arg_table, 1'b0);
         end else if ((small_opcode == `DFC_OP_RNG_WRITE) || (small_opcode == `DFC_OP_RNG_DELETE)) begin
           vq_target_reg <= `DFC_TGT_COMPRESS;
           vq_stage_reg  <= 2'd0;
-          vq_addr_reg   <= {{(`DFC_UPD_ADDR_W - 5) {1'b0}}, 4'b1000, arg_field};
+          vq_addr_reg   <= table_query({{(`DFC_UPD_VQ_INDEX_W - 1) {1'b0}}, arg_field}, 1'b1);
         end else begin
           vq_target_reg <= `DFC_TGT_WCAM;
           vq_stage_reg  <= small_stage;
-          vq_addr_reg   <= {{(`DFC_UPD_ADDR_W - 5) {1'b0}}, arg_segment};
+          vq_addr_reg   <= segment_query(arg_segment);
         end
       end
     end
@@ -523,21 +542,21 @@ module dfc_update_seq #(
     req_mask    = {`DFC_UPD_MASK_W{1'b0}};
     req_data    = {`DFC_UPD_DATA_W{1'b0}};
     if (state_reg == S_BURST_VIS) begin
-      req_stage     = run_stage;
-      req_addr[8:4] = run_segment;
-      req_mask      = run_rules;
+      req_stage                                            = run_stage;
+      req_addr[`DFC_UPD_WC_SEGMENT+:`DFC_UPD_WC_SEGMENT_W] = run_segment;
+      req_mask                                             = run_rules;
     end else begin
       case (opcode_reg)
         `DFC_OP_PROFILE: begin
           req_target = `DFC_TGT_KEYBUILD;
           req_op = `DFC_UOP_PROF_WRITE;
-          req_addr[3:0] = arg_group;
+          req_addr[`DFC_UPD_GROUP+:`DFC_UPD_GROUP_W] = arg_group;
           req_data[0+:`DFC_PROF_W] = small_ext[`DFC_CMD_PROF_BITS+:`DFC_PROF_W];
         end
         `DFC_OP_DEFAULT: begin
           req_target = `DFC_TGT_RESOLVE;
           req_op = `DFC_UOP_DEF_WRITE;
-          req_addr[3:0] = arg_group;
+          req_addr[`DFC_UPD_GROUP+:`DFC_UPD_GROUP_W] = arg_group;
           req_data[0+:`DFC_ACT_W] = small_beat0[`DFC_CMD_DEF_ACTION+:`DFC_CMD_DEF_ACTION_W];
         end
         `DFC_OP_LPM_WRITE, `DFC_OP_LPM_DELETE: begin
@@ -569,9 +588,9 @@ module dfc_update_seq #(
               small_beat0[`DFC_CMD_RNG_CLASS+:`DFC_CMD_RNG_CLASS_W];
         end
         `DFC_OP_WC_DELETE: begin
-          req_addr[8:4] = arg_segment;
-          req_vis_val   = 2'b00;
-          req_mask      = arg_rule_mask;
+          req_addr[`DFC_UPD_WC_SEGMENT+:`DFC_UPD_WC_SEGMENT_W] = arg_segment;
+          req_vis_val                                          = 2'b00;
+          req_mask                                             = arg_rule_mask;
         end
         `DFC_OP_CNT_READ: begin
           req_target = `DFC_TGT_CNTMTR;
@@ -637,8 +656,10 @@ module dfc_update_seq #(
         end
         default: begin
           req_op = `DFC_UOP_WC_SEGSWAP;
-          req_addr[4:0] = small_beat0[`DFC_CMD_WC_POSITION_A+:`DFC_CMD_WC_POSITION_A_W];
-          req_addr[9:5] = small_beat0[`DFC_CMD_WC_POSITION_B+:`DFC_CMD_WC_POSITION_B_W];
+          req_addr[`DFC_UPD_WC_POSITION_A+:`DFC_UPD_WC_POSITION_W] =
+              small_beat0[`DFC_CMD_WC_POSITION_A+:`DFC_CMD_WC_POSITION_A_W];
+          req_addr[`DFC_UPD_WC_POSITION_B+:`DFC_UPD_WC_POSITION_W] =
+              small_beat0[`DFC_CMD_WC_POSITION_B+:`DFC_CMD_WC_POSITION_B_W];
         end
       endcase
     end

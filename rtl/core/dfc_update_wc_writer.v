@@ -3,40 +3,43 @@
 `include "dfc_defs.vh"
 
 module dfc_update_wc_writer (
-    input  wire                         clk,
-    input  wire                         rst,
-    input  wire                         start,
-    input  wire                         start_bank,
-    input  wire [                  1:0] start_stage,
-    input  wire [                  4:0] start_segment,
-    input  wire [`DFC_WC_SEG_RULES-1:0] start_rules,
-    input  wire                         release_done,
-    input  wire                         commit_pending,
-    input  wire                         shadow_epoch,
-    output wire                         idle,
-    output wire                         finished,
-    output wire                         vis_set,
-    output wire                         read_bank,
-    output wire [                  3:0] read_row,
-    output wire [                  3:0] read_group,
-    output wire [`DFC_WC_SEG_RULES-1:0] read_rules,
-    input  wire [  `DFC_UPD_DATA_W-1:0] row_bits,
-    input  wire [     4*`DFC_ACT_W-1:0] group_actions,
-    output wire                         req_valid,
-    output reg  [       `DFC_TGT_W-1:0] req_target,
-    output wire [                  1:0] req_stage,
-    output reg  [    `DFC_UPD_OP_W-1:0] req_op,
-    output reg  [  `DFC_UPD_ADDR_W-1:0] req_addr,
-    output reg  [                  1:0] req_vis_we,
-    output reg  [                  1:0] req_vis_val,
-    output reg  [  `DFC_UPD_MASK_W-1:0] req_mask,
-    output reg  [  `DFC_UPD_DATA_W-1:0] req_data,
-    input  wire                         req_done
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire                             start,
+    input  wire                             start_bank,
+    input  wire [                      1:0] start_stage,
+    input  wire [`DFC_UPD_WC_SEGMENT_W-1:0] start_segment,
+    input  wire [    `DFC_WC_SEG_RULES-1:0] start_rules,
+    input  wire                             release_done,
+    input  wire                             commit_pending,
+    input  wire                             shadow_epoch,
+    output wire                             idle,
+    output wire                             finished,
+    output wire                             vis_set,
+    output wire                             read_bank,
+    output wire [    `DFC_UPD_WC_ROW_W-1:0] read_row,
+    output wire [    `DFC_UPD_WC_ROW_W-1:0] read_group,
+    output wire [    `DFC_WC_SEG_RULES-1:0] read_rules,
+    input  wire [      `DFC_UPD_DATA_W-1:0] row_bits,
+    input  wire [         4*`DFC_ACT_W-1:0] group_actions,
+    output wire                             req_valid,
+    output reg  [           `DFC_TGT_W-1:0] req_target,
+    output wire [                      1:0] req_stage,
+    output reg  [        `DFC_UPD_OP_W-1:0] req_op,
+    output reg  [      `DFC_UPD_ADDR_W-1:0] req_addr,
+    output reg  [                      1:0] req_vis_we,
+    output reg  [                      1:0] req_vis_val,
+    output reg  [      `DFC_UPD_MASK_W-1:0] req_mask,
+    output reg  [      `DFC_UPD_DATA_W-1:0] req_data,
+    input  wire                             req_done
 );
 
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
+  localparam SEG_W = `DFC_UPD_WC_SEGMENT_W;
+  localparam ROW_W = `DFC_UPD_WC_ROW_W;
+  localparam ROW_RULES = 1 << `DFC_UPD_ACT_SLOT_W;
   localparam LAST_ROW_INDEX = `DFC_WC_ROWS - 1;
-  localparam [3:0] LAST_ROW = LAST_ROW_INDEX[3:0];
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_W-1:0];
 
   localparam [1:0] W_IDLE = 2'd0;
   localparam [1:0] W_ROW = 2'd1;
@@ -46,26 +49,26 @@ module dfc_update_wc_writer (
   reg  [          1:0] state_reg;
   reg                  bank_reg;
   reg  [          1:0] stage_reg;
-  reg  [          4:0] segment_reg;
+  reg  [    SEG_W-1:0] segment_reg;
   reg  [SEG_RULES-1:0] rules_reg;
-  reg  [          3:0] row_reg;
+  reg  [    ROW_W-1:0] row_reg;
   reg                  last_vis_reg;
   reg                  vis_set_reg;
 
   wire                 group_used;
   wire [          1:0] shadow_onehot;
 
-  assign group_used = |rules_reg[4*row_reg+:4];
+  assign group_used = |rules_reg[ROW_RULES*row_reg+:ROW_RULES];
   assign shadow_onehot = shadow_epoch ? 2'b10 : 2'b01;
 
   // Step through the rows, each with its action group
   // The last row sets the shadow visibility unless a commit is pending, and then the sequencer
   // sends WC_VIS after the view copy. The action group of that slot reaches the resolve unit
   // behind the row in the same update slot, so no header sees one without the other.
-  wire [3:0] row_next;
-  wire       enter_last;
+  wire [ROW_W-1:0] row_next;
+  wire             enter_last;
 
-  assign row_next   = row_reg + 4'd1;
+  assign row_next   = row_reg + {{(ROW_W - 1) {1'b0}}, 1'b1};
   assign enter_last = (row_next == LAST_ROW);
 
   always @(posedge clk) begin
@@ -73,9 +76,9 @@ module dfc_update_wc_writer (
       state_reg    <= W_IDLE;
       bank_reg     <= 1'b0;
       stage_reg    <= 2'd0;
-      segment_reg  <= 5'd0;
+      segment_reg  <= {SEG_W{1'b0}};
       rules_reg    <= {SEG_RULES{1'b0}};
-      row_reg      <= 4'd0;
+      row_reg      <= {ROW_W{1'b0}};
       last_vis_reg <= 1'b0;
       vis_set_reg  <= 1'b0;
     end else begin
@@ -87,7 +90,7 @@ module dfc_update_wc_writer (
             stage_reg    <= start_stage;
             segment_reg  <= start_segment;
             rules_reg    <= start_rules;
-            row_reg      <= 4'd0;
+            row_reg      <= {ROW_W{1'b0}};
             last_vis_reg <= 1'b0;
             vis_set_reg  <= 1'b0;
           end
@@ -134,21 +137,25 @@ module dfc_update_wc_writer (
   assign req_valid = (state_reg == W_ACTION) || (state_reg == W_ROW);
 
   always @* begin
-    req_target  = `DFC_TGT_WCAM;
-    req_op      = `DFC_UOP_WC_ROW;
-    req_addr    = {{(`DFC_UPD_ADDR_W - 9) {1'b0}}, segment_reg, row_reg};
-    req_vis_we  = last_vis_reg ? shadow_onehot : 2'b00;
-    req_vis_val = last_vis_reg ? shadow_onehot : 2'b00;
-    req_mask    = rules_reg;
-    req_data    = row_bits;
+    req_target                           = `DFC_TGT_WCAM;
+    req_op                               = `DFC_UOP_WC_ROW;
+    req_addr                             = {`DFC_UPD_ADDR_W{1'b0}};
+    req_addr[`DFC_UPD_WC_SEGMENT+:SEG_W] = segment_reg;
+    req_addr[`DFC_UPD_WC_ROW+:ROW_W]     = row_reg;
+    req_vis_we                           = last_vis_reg ? shadow_onehot : 2'b00;
+    req_vis_val                          = last_vis_reg ? shadow_onehot : 2'b00;
+    req_mask                             = rules_reg;
+    req_data                             = row_bits;
     if (state_reg == W_ACTION) begin
-      req_target  = `DFC_TGT_RESOLVE;
-      req_op      = `DFC_UOP_ACT_WRITE;
-      req_addr    = {{(`DFC_UPD_ADDR_W - 11) {1'b0}}, segment_reg, row_reg, 2'b00};
-      req_vis_we  = 2'b00;
+      req_target = `DFC_TGT_RESOLVE;
+      req_op = `DFC_UOP_ACT_WRITE;
+      req_addr = {`DFC_UPD_ADDR_W{1'b0}};
+      req_addr[`DFC_UPD_ACT_SEGMENT+:SEG_W] = segment_reg;
+      req_addr[`DFC_UPD_ACT_ROW+:ROW_W] = row_reg;
+      req_vis_we = 2'b00;
       req_vis_val = 2'b00;
-      req_mask    = {{(`DFC_UPD_MASK_W - 4) {1'b0}}, rules_reg[4*row_reg+:4]};
-      req_data    = {{(`DFC_UPD_DATA_W - 4 * `DFC_ACT_W) {1'b0}}, group_actions};
+      req_mask = {{(`DFC_UPD_MASK_W - ROW_RULES) {1'b0}}, rules_reg[ROW_RULES*row_reg+:ROW_RULES]};
+      req_data = {{(`DFC_UPD_DATA_W - 4 * `DFC_ACT_W) {1'b0}}, group_actions};
     end
   end
 

@@ -56,12 +56,11 @@ module dfc_wcam #(
   // Sizes
   localparam SEG_RULES = `DFC_WC_SEG_RULES;
   localparam RULE_W = $clog2(`DFC_WC_SEG_RULES);
-  localparam ROW_W = $clog2(`DFC_WC_ROWS);
   localparam TILE_ROW_W = $clog2(WC_ROWS);
   localparam POSITIONS = WC_RULES / SEG_RULES;
   localparam SEGMENTS = POSITIONS + `DFC_WC_SPARE_SEGS;
   localparam RULES = SEGMENTS * SEG_RULES;
-  localparam SEG_W = 5;
+  localparam SEG_W = `DFC_UPD_WC_SEGMENT_W;
   localparam INDEX_W = SEG_W + RULE_W;
   localparam SEG_SPACE = 1 << SEG_W;
   localparam PAD_SEGS = SEG_SPACE - SEGMENTS;
@@ -97,12 +96,6 @@ module dfc_wcam #(
     end
   endgenerate
 
-  // Update address fields
-  localparam ADDR_ROW = 0;
-  localparam ADDR_SEG = ROW_W;
-  localparam ADDR_POS_A = 0;
-  localparam ADDR_POS_B = SEG_W;
-
   // Update decode, one cycle ahead of the update slot
   wire                  upd_accept;
   wire                  row_write;
@@ -119,10 +112,10 @@ module dfc_wcam #(
   assign vis_write = upd_accept && ((upd_op == `DFC_UOP_WC_ROW) || (upd_op == `DFC_UOP_WC_VIS));
   assign seg_swap = upd_accept && (upd_op == `DFC_UOP_WC_SEGSWAP) &&
       (pos_a < SEG_LIMIT) && (pos_b < SEG_LIMIT);
-  assign upd_segment = upd_addr[ADDR_SEG+:SEG_W];
-  assign upd_row = upd_addr[ADDR_ROW+:TILE_ROW_W];
-  assign pos_a = upd_addr[ADDR_POS_A+:SEG_W];
-  assign pos_b = upd_addr[ADDR_POS_B+:SEG_W];
+  assign upd_segment = upd_addr[`DFC_UPD_WC_SEGMENT+:SEG_W];
+  assign upd_row = upd_addr[`DFC_UPD_WC_ROW+:TILE_ROW_W];
+  assign pos_a = upd_addr[`DFC_UPD_WC_POSITION_A+:SEG_W];
+  assign pos_b = upd_addr[`DFC_UPD_WC_POSITION_B+:SEG_W];
 
   assign upd_ready = upd_accept;
   assign upd_rsp_valid = 1'b0;
@@ -409,8 +402,8 @@ module dfc_wcam #(
     vq_addressed = (vq_target == `DFC_TGT_WCAM) && (vq_stage == STAGE_ID) && (vq_addr < VQ_LIMIT);
     vq_pairs = {(2 * SEG_RULES) {1'b0}};
     for (r = 0; r < SEG_RULES; r = r + 1) begin
-      vq_pairs[2*r]   = vq_vis0[vq_addr[SEG_W-1:0]*SEG_RULES+r];
-      vq_pairs[2*r+1] = vq_vis1[vq_addr[SEG_W-1:0]*SEG_RULES+r];
+      vq_pairs[2*r]   = vq_vis0[vq_addr[`DFC_UPD_VQ_SEGMENT+:SEG_W]*SEG_RULES+r];
+      vq_pairs[2*r+1] = vq_vis1[vq_addr[`DFC_UPD_VQ_SEGMENT+:SEG_W]*SEG_RULES+r];
     end
   end
 

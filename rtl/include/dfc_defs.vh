@@ -245,16 +245,21 @@
 // Action (96 bits)
 `define DFC_ACT_W 96
 `define DFC_ACT_FATE 0
+`define DFC_ACT_FATE_W 2
 `define DFC_ACT_QUEUE 2
 `define DFC_ACT_QUEUE_W 12
 `define DFC_ACT_MARK_V 14
 `define DFC_ACT_MARK 15
 `define DFC_ACT_JUMP_V 47
 `define DFC_ACT_JUMP_STAGE 48
+`define DFC_ACT_JUMP_STAGE_W 2
 `define DFC_ACT_JUMP_GROUP 50
 `define DFC_ACT_CNT_V 54
 `define DFC_ACT_CNT 55
 `define DFC_ACT_CNT_W 14
+// Counter bank in the top bits of the counter field
+`define DFC_ACT_CNT_BANK 67
+`define DFC_ACT_CNT_BANK_W 2
 `define DFC_ACT_MTR_V 69
 `define DFC_ACT_MTR 70
 `define DFC_ACT_MTR_W 10
@@ -456,6 +461,7 @@
 `define DFC_CPL_DATA 64
 
 // Completion status codes
+`define DFC_ST_W 8
 `define DFC_ST_OK 8'd0
 `define DFC_ST_BAD_OPCODE 8'd1
 `define DFC_ST_BAD_BEATS 8'd2
@@ -512,6 +518,29 @@
 `define DFC_UOP_RSS_KEY 4'd0
 `define DFC_UOP_RSS_TABLE 4'd1
 
+// Update fields: group profile and default
+`define DFC_UPD_GROUP 0
+`define DFC_UPD_GROUP_W 4
+// Update fields: wildcard row and visibility, and segment swap positions
+`define DFC_UPD_WC_ROW 0
+`define DFC_UPD_WC_ROW_W 4
+`define DFC_UPD_WC_SEGMENT 4
+`define DFC_UPD_WC_SEGMENT_W 5
+`define DFC_UPD_WC_POSITION_A 0
+`define DFC_UPD_WC_POSITION_B 5
+`define DFC_UPD_WC_POSITION_W 5
+// Update fields: wildcard actions, four to a row, addressed by rule index
+`define DFC_UPD_ACT_SLOT 0
+`define DFC_UPD_ACT_SLOT_W 2
+`define DFC_UPD_ACT_ROW 2
+`define DFC_UPD_ACT_SEGMENT 6
+// Visibility query address: a wildcard segment, or a prefix table or range
+// field with the range bit set
+`define DFC_UPD_VQ_W 5
+`define DFC_UPD_VQ_SEGMENT 0
+`define DFC_UPD_VQ_INDEX 0
+`define DFC_UPD_VQ_INDEX_W 4
+`define DFC_UPD_VQ_RANGE 4
 // Update fields: compress LPM
 `define DFC_UPD_LPM_ENTRY 0
 `define DFC_UPD_LPM_ENTRY_W 5
