@@ -143,7 +143,10 @@ def run_row(row, build, harness, timeout, unit_names):
     # Run the copy's own harness, also where the given path points outside the copy
     if harness:
         harness = str(copy / "build" / Path(harness).relative_to(build_root(harness)))
-    run_tests.run_all(copy, tests, copy / "build/tests", 1, timeout, harness)
+    # Stop at the first failing run, because one failure kills the row
+    run_tests.run_all(copy, tests, copy / "build/tests", 1, timeout, harness,
+                      stop_on_failure=True)
+    tests = [t for t in tests if t.status is not None]
     states = {t.status for t in tests}
     if run_tests.FAILED in states:
         failed = [t for t in tests if t.status == run_tests.FAILED]

@@ -256,9 +256,12 @@ def run_top(root, test, build, timeout, harness):
     return state, detail, log
 
 
-def run_all(root, tests, build, jobs, timeout, harness, report=None, reduced_harness=""):
-    """Run the tests in parallel and fill in their status."""
+def run_all(root, tests, build, jobs, timeout, harness, report=None, reduced_harness="",
+            stop_on_failure=False):
+    """Run the tests in parallel and fill in their status. With stop_on_failure, the tests
+    not yet started when one fails are left without a status."""
     build.mkdir(parents=True, exist_ok=True)
+    failure = threading.Event()
 
     # Prepare each unit once, ahead of its seeds
     units = {t.unit: t.unit_dir for t in tests if t.kind == "unit"}
@@ -268,6 +271,8 @@ def run_all(root, tests, build, jobs, timeout, harness, report=None, reduced_har
         prepare_errors = {n: f.result() for n, f in futures.items()}
 
     def one(test):
+        if failure.is_set():
+            return test
         start = time.monotonic()
         if test.kind == "unit" and prepare_errors.get(test.unit):
             test.status, test.detail = NOT_RUN, prepare_errors[test.unit]
@@ -281,6 +286,8 @@ def run_all(root, tests, build, jobs, timeout, harness, report=None, reduced_har
             if test.status != PASSED and log:
                 test.detail += f", see {log}"
         test.seconds = time.monotonic() - start
+        if stop_on_failure and test.status == FAILED:
+            failure.set()
         if report:
             report(test)
         return test
