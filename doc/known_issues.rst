@@ -15,7 +15,7 @@ Features not built yet
   ``make synth`` synthesizes it block by block and stitches the netlists.
 * ``dfc_top`` is timed for setup only by the router's timer, with the
   extracted models of its five stages and without wires. Its 762.5 ps
-  (``make synth`` on ``b2b2e2b``) lie on the meter path to which synthesis
+  (``make synth`` on ``7865dd3``) lie on the meter path to which synthesis
   gives 88.3 ps in the receive core, so the figure of ``dfc_top`` is not
   comparable with those of the cores.
 * ``make pnr`` lays out every unit alone at full size and ``dfc_wcam``,
@@ -40,15 +40,14 @@ Missed or partly measured targets
   removed is not known. The transmit core of that time came to -25.5 ps after
   buffering, all in the old mover. These figures are kept in the section
   Buffering before the RTL change of ``syn/README.rst`` as of ``256763a``.
-* In the stitched cores of ``make synth`` on ``b2b2e2b`` the least setup
+* In the stitched cores of ``make synth`` on ``7865dd3`` the least setup
   margin is 88.3 ps, in the receive core, on the meter's refill multiply from
   ``u_meter.cfg_reg[3][34]`` to ``u_refill_p.column_reg[58]``. Six bits of
   that multiply have less than the tenth of the period (312.5 ps). Its RTL did
   not change with the two-port RAM, and on ``d55852a`` no meter endpoint of
   either core had less than 312.5 ps. The ``cntmtr_rx`` layout (``make pnr``
-  on ``fb85bde``) met setup by 678.1 ps. The only other endpoint under
-  312.5 ps is in the parser, from ``u_tunnel_ext.offset_reg`` to
-  ``u_inner_l2.hv_reg``, with 306.2 ps in both cores, as on ``d55852a``.
+  on ``fb85bde``) met setup by 678.1 ps. No other endpoint of either core
+  has less than 312.5 ps.
 * ``make gate-sim`` runs the checkers of ``dfc_cntmtr`` and ``dfc_parser`` on
   their netlists with some checks changed, because they probe RTL registers
   and wires that the netlists do not keep. In the counter checker the reset
@@ -59,7 +58,7 @@ Missed or partly measured targets
   reset copy from the port reset for their other checks.
 * Hold is met at the fast corner on every level of ``make synth`` only after
   its hold repair, which adds 7,875 to 7,879 cells to each stage and 1,221 or
-  1,222 to each core (``make synth`` on ``b2b2e2b``). As stitched, the write
+  1,222 to each core (``make synth`` on ``7865dd3``). As stitched, the write
   data pins of the macros of ``dfc_resolve`` and ``dfc_rss`` miss by up to
   20.2 ps, and those of the meter state RAM of ``dfc_cntmtr`` by up to 6.4 ps.
   The repaired netlists are for timing only, so layout must pad these paths
@@ -389,11 +388,8 @@ with its reason, are in ``doc/coverage_gaps.rst``, which the target generates.
 Functional coverage not reached
 -------------------------------
 
-Two bins were reached by no top-level test in the last recorded run of
-``make fcov``, on commit 6357c9d, where all 72 runs of ``dv/top/tests.list``
-at 6357c9d passed. The list now holds 110 runs. A run of ``make fcov`` on
-57e1e11 (74 runs) was stopped before it ended, with 56 runs ended and no
-table written (README, Verification results), so no later run is recorded.
+Two bins were reached by no top-level test in the run of ``make fcov`` on
+commit e0cbc14, where all 110 runs of ``dv/top/tests.list`` passed.
 
 * ``mover.moves.4``: no test builds a displacement path of exactly four moves,
   although the mover can make one. ``exact_fill`` on seed 1 now makes paths of
