@@ -108,6 +108,10 @@ The 74 top-level tests and the unit   61 min, two at a time, every testbench
 testbenches                           built again with two jobs (commit
                                       57e1e11, load average 17 to 29)
 Whole target                          71 min with two jobs (commit 57e1e11)
+The 110 top-level tests and the       15 min, three at a time, every testbench
+unit testbenches                      built again (commit e0cbc14, 8 cores
+                                      shared with layout runs)
+The same, unit builds kept            10 min, two at a time (commit 5e1416b)
 ====================================  ==========================================
 
 Verilator leaves an output file untouched when its text is the same, so a
