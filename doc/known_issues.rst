@@ -74,19 +74,21 @@ Missed or partly measured targets
   aside. Its stages did not route over the segment abstracts, which block M1
   to M6, and its stage runs were stopped by the out-of-memory killer at 6.3
   and 9.7 GB. ``pnr/README.rst`` keeps its best figures.
-* Of the levels of ``make pnr``, the reduced transmit core (``core_tx``) has
-  not been run. On ``e78242a``, the RTL of the latest commit, ``update_rx``,
-  ``update_tx``, ``wcam``, ``stage``, ``exact_rx``, ``result``, ``regs_rx``,
-  ``regs_tx``, ``pipe``, ``len_fix_rx``, ``len_fix_tx``, ``update_hop``,
-  ``rss``, ``resolve_rx``, ``resolve_tx``, ``ingress``, ``parser``,
-  ``segment`` and ``compress`` have been laid out, and ``exact_tx``,
-  ``keybuild``, ``cntmtr_rx`` and ``cntmtr_tx`` have not. Their latest runs
-  are of earlier RTL, and those at ``d55852a`` repaired hold to 20 ps rather
-  than 40 ps (``pnr/README.rst``). The first layout run on ``e78242a``
-  filled the disk with the layout databases of its finished levels (40 GB)
-  in ``exact_tx``, and every level from there on failed. Those levels were
-  started again, one call each, with the databases deleted after each level,
-  and the failed runs are not counted as attempts.
+* Every level of ``make pnr`` but ``core_tx`` met every check on
+  ``7865dd3``. ``core_tx``, the transmit core at its smallest sizes
+  (``pnr/levels.txt``; 640,173 cells after synthesis), was started once on
+  ``7865dd3`` with nothing else running on the machine, and was stopped for
+  time after 62 minutes, in the hold repair after the clock tree. Its worst
+  hold endpoints are flops fed from block ports (``u_regs.aw_word_reg``, the
+  tap capture of ``u_ingress``), which are timed from the ideal clock, so
+  the repair has to build delay chains as deep as the core's clock tree. At
+  the clock tree 136,880 endpoints missed hold by up to 953.1 ps. Two repair
+  passes added 175,132 hold buffers and left 114,976 endpoints missing by up
+  to 915.7 ps, with the setup slack at -4.4 ps. The router's process peaked
+  at 12.8 GB and the machine at 18.3 GB in use. The run did not end, so it
+  is not counted as the level's attempt. Timing the block port groups of
+  the core level from its tree, as the unit ports are, would spare the
+  repair those chains.
 * The flow's KLayout DRC is not part of ``make pnr``. On the segment it
   reached line 142 of the 561 lines of the ASAP7 deck in 38 minutes and was
   stopped, so only the router's DRC and the antenna check are clean.
