@@ -207,6 +207,107 @@
 #define DFC_WC_SEL_N   23
 #define DFC_KSP_BYTES  176
 
+/* Header vector, byte offsets in the key space */
+#define DFC_HV_BYTES       160
+#define DFC_HV_OUTER       0
+#define DFC_HV_INNER       72
+#define DFC_HV_BLOCK_BYTES 72
+#define DFC_HV_TUN_TYPE    144
+#define DFC_HV_TUN_ID      148
+#define DFC_HV_PFLAGS      152
+#define DFC_HV_FRAME_LEN   154
+
+/* Layer block, byte offsets from DFC_HV_OUTER or DFC_HV_INNER */
+#define DFC_L_DMAC      0
+#define DFC_L_SMAC      6
+#define DFC_L_VLAN0     12
+#define DFC_L_VLAN1     14
+#define DFC_L_ETYPE     16
+#define DFC_L_PROTO     18
+#define DFC_L_TOS       19
+#define DFC_L_TTL       20
+#define DFC_L_L3INFO    21
+#define DFC_L_FRAG      22
+#define DFC_L_FLOWLABEL 24
+#define DFC_L_SRC       28
+#define DFC_L_DST       44
+#define DFC_L_SPORT     60
+#define DFC_L_DPORT     62
+#define DFC_L_TCPFLAGS  64
+#define DFC_L_ICMPTYPE  65
+#define DFC_L_ICMPCODE  66
+#define DFC_L_L4TYPE    67
+#define DFC_L_IPLEN     68
+
+/* L3 info bits, the VLAN tag count in [5:4] */
+#define DFC_L3I_IPV4       0
+#define DFC_L3I_IPV6       1
+#define DFC_L3I_FRAG       2
+#define DFC_L3I_OPTS       3
+#define DFC_L3I_VLANS      4
+#define DFC_L3I_EXT        6
+#define DFC_L3I_FIRST_FRAG 7
+
+/* L4 types */
+#define DFC_L4_NONE  0u
+#define DFC_L4_TCP   1u
+#define DFC_L4_UDP   2u
+#define DFC_L4_SCTP  3u
+#define DFC_L4_ICMP  4u
+#define DFC_L4_ICMP6 5u
+#define DFC_L4_OTHER 6u
+
+/* Tunnel types */
+#define DFC_TUN_NONE   0u
+#define DFC_TUN_VXLAN  1u
+#define DFC_TUN_GENEVE 2u
+#define DFC_TUN_GRE    3u
+#define DFC_TUN_GTPU   4u
+
+/* Parse flag bits */
+#define DFC_PF_PARSE_ERR 0
+#define DFC_PF_FRAME_ERR 1
+#define DFC_PF_LEN_EST   2
+#define DFC_PF_TUNNEL    3
+#define DFC_PF_INNER_L2  4
+#define DFC_PF_INNER_L3  5
+#define DFC_PF_OUTER_L4  6
+#define DFC_PF_INNER_L4  7
+#define DFC_PF_OUTER_L3  8
+
+/* Class code bytes */
+#define DFC_CLS_BYTES   16
+#define DFC_CLS_O_ETYPE 0
+#define DFC_CLS_O_PROTO 1
+#define DFC_CLS_O_DSCP  2
+#define DFC_CLS_I_ETYPE 3
+#define DFC_CLS_I_PROTO 4
+#define DFC_CLS_I_DSCP  5
+#define DFC_CLS_V4_SRC  6
+#define DFC_CLS_V4_DST  7
+#define DFC_CLS_V6_SRC  8
+#define DFC_CLS_V6_DST  9
+#define DFC_CLS_TUN_ID  10
+#define DFC_CLS_TUN_DST 11
+#define DFC_CLS_SPORT   12
+#define DFC_CLS_DPORT   13
+
+/* Short field vector, byte offsets */
+#define DFC_SFV_BYTES    32
+#define DFC_SFV_CLS      0
+#define DFC_SFV_SPORT    16
+#define DFC_SFV_DPORT    18
+#define DFC_SFV_TCPFLAGS 20
+#define DFC_SFV_ICMPTYPE 21
+#define DFC_SFV_ICMPCODE 22
+#define DFC_SFV_L4TYPE   23
+#define DFC_SFV_L3INFO   24
+#define DFC_SFV_PFLAGS   25
+#define DFC_SFV_TUN_TYPE 27
+#define DFC_SFV_O_DPORT  28
+#define DFC_SFV_O_L4TYPE 30
+#define DFC_SFV_O_L3INFO 31
+
 /* Result record, 128 bits */
 #define DFC_RES_RSS_HASH 0
 #define DFC_RES_MARK     32
