@@ -11,8 +11,8 @@ instance has its own taps, command ring, completion port, result port,
 register port and interrupt. Everything runs on one clock, ``clk``, at
 320 MHz.
 
-Field offsets, codes and widths named here in capitals are defined in
-``rtl/include/dfc_defs.vh`` and, for software, in ``sw/dfc_regs.h``.
+Field offsets and codes named here in capitals (``DFC_*``) are defined in
+``rtl/include/dfc_defs.vh`` and, under the same names, in ``sw/dfc_regs.h``.
 
 Build parameters
 ----------------
@@ -124,11 +124,11 @@ captured beat that is not the frame's last beat does not have all 64 ``tkeep``
 bits set. A last beat may be partly kept. Beats after the window never set the
 flag, and their kept bytes count toward the true length.
 
-Each port has a header queue four deep. A header completed in cycle *c*
-enters its queue in cycle *c* + 1, unless four headers of that port are
-waiting in cycle *c* + 1. Such a header is refused. It gets no result, it is
-counted in the port's overflow statistic, and it sets the port's overflow
-interrupt status bit.
+Each port has a header queue four deep. A header completed in cycle *c* enters
+its queue in cycle *c* + 1, unless four headers of that port are waiting in
+cycle *c* + 1, one accepted in that cycle included. Such a header is refused.
+It gets no result, it is counted in the port's overflow statistic, and it sets
+the port's overflow interrupt status bit.
 
 The lookup pipeline runs a fixed 32-cycle slot frame. The slot position is 0
 in the first cycle after the instance's reset falls and increments every cycle,
@@ -160,7 +160,10 @@ the field lies in the window. A longer frame without such a header is given
 128 bytes and the result flag ``len_est``.
 
 A frame whose error flag is set gets a result with fate drop and the flag
-``frame_err``. It is looked up in no stage and updates no counter or meter.
+``frame_err``. Its header is parsed like any other, so the result keeps
+``parse_err``, ``len_est`` and ``tunnel``, and a parse error is counted in
+``Pn_PARSE_ERR`` and sets the port's parse error status bit. It is looked up
+in no stage and updates no counter or meter.
 An error flagged after the captured beats is the datapath's to act on.
 
 Results
@@ -179,13 +182,13 @@ Bits       Field      Meaning
 91:80      queue      queue (pass, queue, or RSS indirection), 0 for drop
 93:92      fate       0 pass to the port's default queue, 1 drop, 2 queue, 3 RSS
 95:94      color      meter color: 0 none, 1 green, 2 yellow, 3 red
-107:96     edit       edit index of the merged action
+107:96     edit       edit index of the merged action, 0 unless edit valid
 108        edit_v     edit index valid
 109        mark_v     mark valid
 110        rss_v      RSS hash valid
 111        port       0 or 1
 112        frame_err  error flag set in the captured beats
-113        parse_err  a header past the window or malformed
+113        parse_err  a header cut or malformed
 114        len_est    the length was estimated as 128 bytes
 115        tunnel     a tunnel header was recognised
 120        epoch      the epoch the header was classified in
@@ -196,45 +199,52 @@ Parsing
 
 The parser recognises outer Ethernet with up to two VLAN tags (TPID 0x8100 or
 0x88A8, in either order), IPv4 with options, and IPv6 with up to two extension
-headers (hop-by-hop, routing, destination options, fragment). It extracts
-TCP ports and flags, UDP and SCTP ports, and ICMP and ICMPv6 type and code.
-The L4 header is chosen by the IP protocol or the last next header alone (6
-TCP, 17 UDP, 132 SCTP, 1 ICMP, 58 ICMPv6), under either IP version, so IPv4
+headers (hop-by-hop, routing, destination options, fragment). A third VLAN tag
+is not parsed. Its TPID is then the EtherType, the L3 info counts two tags,
+and the frame has no L3 header, L4 type 0 and no parse error. The parser
+extracts TCP ports and flags, UDP and SCTP ports, and ICMP and ICMPv6 type and
+code. The L4 header is chosen by the IP protocol or the last next header alone
+(6 TCP, 17 UDP, 132 SCTP, 1 ICMP, 58 ICMPv6), under either IP version, so IPv4
 with protocol 58 gives the ICMPv6 type and code, and IPv6 with next header 1
-the ICMP ones.
-A non-first IPv4 or IPv6 fragment ends the parse at its IPv4 header or its
-fragment header. It has L4 type "other", the IPv4 protocol or the fragment
-header's next header as its IP protocol, and no L4 fields, and the bytes behind it are payload, so they set no
-parse error and are not read as headers. A third IPv6 extension header stops
-the parse with L4 type "other" and the header's type as the protocol.
-An L4 header fits when the bytes that the parser extracts lie in the
-captured bytes: 14 for TCP (ports, sequence and acknowledgment numbers,
-offset and flags), 4 for UDP and SCTP, and 2 for ICMP and ICMPv6. A TCP
-header whose first 14 bytes fit therefore has no parse error.
+the ICMP ones. A non-first IPv4 or IPv6 fragment ends the parse at its IPv4
+header or its fragment header. It has L4 type "other", the IPv4 protocol or
+the fragment header's next header as its IP protocol, and no L4 fields, and
+the bytes behind it are payload, so they set no parse error and are not read
+as headers. A third IPv6 extension header stops the parse with L4 type "other"
+and the header's type as the protocol. Its bytes are not read, so it sets no
+parse error even when the frame end or the window cuts it. An L4 header fits
+when the bytes that the parser extracts lie in the captured bytes: 14 for TCP
+(ports, sequence and acknowledgment numbers, offset and flags), 4 for UDP and
+SCTP, and 2 for ICMP and ICMPv6. A TCP header whose first 14 bytes fit
+therefore has no parse error.
 
 Tunnels are recognised on UDP destination ports set in registers (VXLAN 4789,
-GENEVE 6081 and GTP-U 2152 after reset) and on IP protocol 47 (GRE). When
-two of these registers hold the same port, VXLAN is taken first, then GENEVE,
-then GTP-U. VXLAN
-carries an inner Ethernet frame and a 24-bit VNI. GENEVE options are skipped
-by the option length, and the protocol type selects an inner Ethernet, IPv4 or
-IPv6 header. GRE's key is the tunnel ID when the K bit is set (after the
-checksum field when the C bit is set), and the protocol type selects the inner
-header as for GENEVE. GRE in a non-first IPv4 or IPv6 fragment is not a
-tunnel. A GTP-U G-PDU (message type 0xFF) gives its TEID. Its
-optional fields are present when any of E, S or PN is set, up to two
-extension headers are skipped, and the inner header is IPv4 or IPv6 by its
-version nibble. A third extension header stops the parse after the GTP-U
-header, which keeps its tunnel fields, with no inner header and no parse
-error. A GTP-U message of another type is not a tunnel, and only its
-8-byte mandatory header is checked against the captured bytes. A GTP-U
-extension header that ends past the captured bytes or has a length of 0
-sets ``parse_err``, and the GTP-U header, which fit, keeps its
-TEID, its tunnel type and the ``tunnel`` flag, while the inner headers read
-as 0. The inner L2, L3 and L4 headers are parsed as the outer ones.
-Where a tunnel carries IP with no Ethernet header (GENEVE or GRE with an IP
-protocol type, or GTP-U), the inner EtherType is written with the inner IP
-header, so it reads as 0 when that header is cut. Tunnels are not recognised inside a tunnel.
+GENEVE 6081 and GTP-U 2152 after reset) and on IP protocol 47 (GRE). When two
+of these registers hold the same port, VXLAN is taken first, then GENEVE, then
+GTP-U. VXLAN carries an inner Ethernet frame and a 24-bit VNI. GENEVE options
+are skipped by the option length, and the protocol type selects an inner
+Ethernet, IPv4 or IPv6 header. GRE's C, K and S bits each add a 4-byte field
+(checksum, key and sequence number, in that order, as in RFC 2890), and the
+inner header follows them. The key is the tunnel ID when K is set, else the
+tunnel ID is 0, and the protocol type selects the inner header as for GENEVE.
+GENEVE or GRE with any other protocol type is still a tunnel, with ``tunnel``
+and its tunnel fields set, but it has no inner header and no parse error. GRE
+in a non-first IPv4 or IPv6 fragment is not a tunnel. A GTP-U G-PDU (message
+type 0xFF) gives its TEID. Its optional fields (4 bytes) are present when any
+of E, S or PN is set. Extension headers follow only when E is set and the next
+extension header type is not 0, and up to two of them are skipped. The inner
+header is IPv4 or IPv6 by its version nibble. A third extension header stops
+the parse after the GTP-U header, which keeps its tunnel fields, with no inner
+header and no parse error, even when the third header is cut. A GTP-U message
+of another type is not a tunnel, and only its 8-byte mandatory header is
+checked against the captured bytes. A first or second GTP-U extension header
+that ends past the captured bytes or has a length of 0 sets ``parse_err``, and
+the GTP-U header, which fit, keeps its TEID, its tunnel type and the
+``tunnel`` flag, while the inner headers read as 0. The inner L2, L3 and L4
+headers are parsed as the outer ones. Where a tunnel carries IP with no
+Ethernet header (GENEVE or GRE with an IP protocol type, or GTP-U), the inner
+EtherType is written with the inner IP header, so it reads as 0 when that
+header is cut. Tunnels are not recognised inside a tunnel.
 
 The captured bytes are the first 128 bytes of the frame, or the whole frame
 when it is shorter. The parse stops at the first header that it cannot
@@ -244,22 +254,23 @@ not match the EtherType or the GTP-U inner header). A cut or malformed
 header sets ``parse_err``. The fields read from headers that fit stay, and
 the fields of the header where the parse stopped, and of everything behind
 it, read as 0, but for the L4 type "other" of a third extension header. The
+Ethernet header with its tags and EtherType is one header, so when a tag or
+the EtherType is cut, the MAC addresses and the tags read as 0 as well. The
 parse error is counted per port.
 
-An IPv6 extension header that is cut, outer or inner under any tunnel, sets
-``parse_err``. The IP protocol gives its type (the next header value of the
-last header that fit, for example 60 or 44), as it does for a third
-extension header, but the L4 type and the L4 fields are 0. The extension
-header bit of the L3 info is set only when at least one extension header
-fits, so it is clear when the first one is cut. No field of an extension
-header other than its length is checked, so an extension header is never
-malformed. A tunnel header that is itself cut (VXLAN, the
-GENEVE base header or its options, GRE with its optional fields, or GTP-U of
-any message type) leaves ``tunnel`` clear and its tunnel fields 0, although
-its UDP port or IP protocol matched.
+A first or second IPv6 extension header that is cut, outer or inner under any
+tunnel, sets ``parse_err``. The IP protocol gives its type (the next header
+value of the last header that fit, for example 60 or 44), but the L4 type and
+the L4 fields are 0. The extension header bit of the L3 info is set only when
+at least one extension header fits, so it is clear when the first one is cut.
+No field of an extension header other than its length is checked, so an
+extension header is never malformed. A tunnel header that is itself cut
+(VXLAN, the GENEVE base header or its options, GRE with its optional fields,
+or GTP-U of any message type) leaves ``tunnel`` clear and its tunnel fields 0,
+although its UDP port or IP protocol matched.
 
-The header vector and its field offsets are given in
-:doc:`microarchitecture`. Rules select from it by the group profiles below.
+The parsed fields form the header vector given under `Header vector`_.
+Rules select from it by the group profiles below.
 
 Classification
 --------------
@@ -303,6 +314,65 @@ jump ends the lookups. If no stage sets a fate, the fate is pass, to the
 port's default queue. Only the meter of the last action that names one is
 applied.
 
+Header vector
+~~~~~~~~~~~~~
+
+The header vector holds an outer layer block at byte 0, an inner layer block
+at byte 72 and the tunnel and frame fields. Multi-byte fields are stored high
+byte first. The fields of an absent header and the bytes not listed are 0, so
+the inner block is 0 without a tunnel.
+
+=====  =====  =====  ====================  ===================================================
+Outer  Inner  Bytes  Name                  Content
+=====  =====  =====  ====================  ===================================================
+0      72     6      ``DFC_L_DMAC``        destination MAC address
+6      78     6      ``DFC_L_SMAC``        source MAC address
+12     84     2      ``DFC_L_VLAN0``       TCI of the first VLAN tag
+14     86     2      ``DFC_L_VLAN1``       TCI of the second VLAN tag
+16     88     2      ``DFC_L_ETYPE``       EtherType after the tags
+18     90     1      ``DFC_L_PROTO``       IPv4 protocol, or the next header field of the last
+                                           IPv6 header parsed
+19     91     1      ``DFC_L_TOS``         IPv4 DS field or IPv6 traffic class
+20     92     1      ``DFC_L_TTL``         TTL or hop limit
+21     93     1      ``DFC_L_L3INFO``      L3 info bits
+22     94     2      ``DFC_L_FRAG``        IPv4 flags and fragment offset, or bytes 2 and 3 of
+                                           the IPv6 fragment header
+24     96     4      ``DFC_L_FLOWLABEL``   IPv6 flow label in bits 19:0
+28     100    16     ``DFC_L_SRC``         source address, IPv4 in the last four bytes
+44     116    16     ``DFC_L_DST``         destination address, IPv4 in the last four bytes
+60     132    2      ``DFC_L_SPORT``       TCP, UDP or SCTP source port
+62     134    2      ``DFC_L_DPORT``       TCP, UDP or SCTP destination port
+64     136    1      ``DFC_L_TCPFLAGS``    TCP header byte 13 (CWR to FIN)
+65     137    1      ``DFC_L_ICMPTYPE``    ICMP or ICMPv6 type
+66     138    1      ``DFC_L_ICMPCODE``    ICMP or ICMPv6 code
+67     139    1      ``DFC_L_L4TYPE``      ``DFC_L4_*``: 0 none, 1 TCP, 2 UDP, 3 SCTP, 4 ICMP,
+                                           5 ICMPv6, 6 other
+68     140    2      ``DFC_L_IPLEN``       IPv4 total length or IPv6 payload length
+144           1      ``DFC_HV_TUN_TYPE``   ``DFC_TUN_*``: 0 none, 1 VXLAN, 2 GENEVE, 3 GRE,
+                                           4 GTP-U
+148           4      ``DFC_HV_TUN_ID``     VNI of VXLAN or GENEVE, GRE key, or GTP-U TEID
+152           2      ``DFC_HV_PFLAGS``     parse flags
+154           2      ``DFC_HV_FRAME_LEN``  estimated length of the frame
+160           16     ``DFC_HV_BYTES``      class code bytes, ``DFC_CLS_*`` = *j* at 160 + *j*
+=====  =====  =====  ====================  ===================================================
+
+Parse flags 0 to 7 are bits 0 to 7 of byte 153, and flag 8 is bit 0 of byte
+152.
+
+===  ================================================  ==============================================
+Bit  L3 info (``DFC_L3I_*``)                           Parse flag (``DFC_PF_*``)
+===  ================================================  ==============================================
+0    ``IPV4``, IPv4 header                             ``PARSE_ERR``, the result's ``parse_err``
+1    ``IPV6``, IPv6 header                             ``FRAME_ERR``, the result's ``frame_err``
+2    ``FRAG``, more fragments or a nonzero offset      ``LEN_EST``, the result's ``len_est``
+3    ``OPTS``, IPv4 options                            ``TUNNEL``, the result's ``tunnel``
+4    ``VLANS``, number of VLAN tags in bits 5:4        ``INNER_L2``, inner Ethernet header
+5                                                      ``INNER_L3``, inner IP header
+6    ``EXT``, at least one IPv6 extension header       ``OUTER_L4``, outer L4 header of type 1 to 5
+7    ``FIRST_FRAG``, more fragments and offset 0       ``INNER_L4``, inner L4 header of type 1 to 5
+8                                                      ``OUTER_L3``, outer IP header
+===  ================================================  ==============================================
+
 Exact key
 ~~~~~~~~~
 
@@ -323,34 +393,56 @@ when, for every stride *k*, the key nibble *x* satisfies
 ``((x ^ value[4k+3:4k]) & mask[4k+3:4k]) == 0``. A mask bit of 1 means that
 the bit is compared.
 
+The nibble selectors index the 32-byte short field vector below. Nibble *n*
+is bits 3:0 of byte *n* / 2 (rounded down) when *n* is even, and bits 7:4 when
+*n* is odd. Fields are stored high byte first, so bits 3:0 of the innermost
+destination port are nibble 38. The innermost header is the inner one when a
+tunnel was recognised (parse flag ``TUNNEL``), and the outer one otherwise.
+The class code tables below follow the same rule.
+
+====  =====  ======================  ================================
+Byte  Bytes  Name                    Field
+====  =====  ======================  ================================
+0     16     ``DFC_SFV_CLS``         class code byte *j* at *j*
+16    2      ``DFC_SFV_SPORT``       innermost source port
+18    2      ``DFC_SFV_DPORT``       innermost destination port
+20    1      ``DFC_SFV_TCPFLAGS``    innermost TCP flags
+21    1      ``DFC_SFV_ICMPTYPE``    innermost ICMP type
+22    1      ``DFC_SFV_ICMPCODE``    innermost ICMP code
+23    1      ``DFC_SFV_L4TYPE``      innermost L4 type
+24    1      ``DFC_SFV_L3INFO``      innermost L3 info
+25    2      ``DFC_SFV_PFLAGS``      parse flags
+27    1      ``DFC_SFV_TUN_TYPE``    tunnel type
+28    2      ``DFC_SFV_O_DPORT``     outer destination port
+30    1      ``DFC_SFV_O_L4TYPE``    outer L4 type
+31    1      ``DFC_SFV_O_L3INFO``    outer L3 info
+====  =====  ======================  ================================
+
 Class codes
 ~~~~~~~~~~~
 
 Twelve longest-prefix tables of 32 entries translate raw fields to class
-codes, and two fields of 16 range comparators translate L4 ports:
+codes, and two fields of 16 range comparators translate L4 ports. Each code
+fills the low bits of its class code byte, and bytes 14 and 15 are 0.
 
-=====  ==========================  ======  =====  ===========================
-Table  Field                       Width   Class  Condition
-=====  ==========================  ======  =====  ===========================
-0      outer EtherType             16      4
-1      outer IP protocol           8       4
-2      outer DSCP                  6       3
-3      inner EtherType             16      4
-4      inner IP protocol           8       4
-5      inner DSCP                  6       3
-6      IPv4 source                 32      8      innermost L3 is IPv4
-7      IPv4 destination            32      8      innermost L3 is IPv4
-8      IPv6 source                 128     8      innermost L3 is IPv6
-9      IPv6 destination            128     8      innermost L3 is IPv6
-10     tunnel ID                   32      6      a tunnel was recognised
-11     outer destination address   128     6      a tunnel was recognised
-R0     innermost source port       16      5
-R1     innermost destination port  16      5
-=====  ==========================  ======  =====  ===========================
-
-The innermost header is the inner one when a tunnel was recognised, and the
-outer one otherwise. The wildcard key's innermost L4 fields follow the same
-rule.
+=====  ====  =====================  ==========================  =====  =====  =======================
+Table  Byte  Name                   Field                       Width  Class  Condition
+=====  ====  =====================  ==========================  =====  =====  =======================
+0      0     ``DFC_CLS_O_ETYPE``    outer EtherType             16     4
+1      1     ``DFC_CLS_O_PROTO``    outer IP protocol           8      4
+2      2     ``DFC_CLS_O_DSCP``     outer DSCP                  6      3
+3      3     ``DFC_CLS_I_ETYPE``    inner EtherType             16     4
+4      4     ``DFC_CLS_I_PROTO``    inner IP protocol           8      4
+5      5     ``DFC_CLS_I_DSCP``     inner DSCP                  6      3
+6      6     ``DFC_CLS_V4_SRC``     IPv4 source                 32     8      innermost L3 is IPv4
+7      7     ``DFC_CLS_V4_DST``     IPv4 destination            32     8      innermost L3 is IPv4
+8      8     ``DFC_CLS_V6_SRC``     IPv6 source                 128    8      innermost L3 is IPv6
+9      9     ``DFC_CLS_V6_DST``     IPv6 destination            128    8      innermost L3 is IPv6
+10     10    ``DFC_CLS_TUN_ID``     tunnel ID                   32     6      a tunnel was recognised
+11     11    ``DFC_CLS_TUN_DST``    outer destination address   128    6      a tunnel was recognised
+R0     12    ``DFC_CLS_SPORT``      innermost source port       16     5
+R1     13    ``DFC_CLS_DPORT``      innermost destination port  16     5
+=====  ====  =====================  ==========================  =====  =====  =======================
 
 An entry matches when it is visible in the header's epoch and the top
 *prefix length* bits of the field equal those of its value. The longest match
@@ -371,7 +463,9 @@ Bits   Field     Meaning
 7:0    opcode    the command
 15:8   beats     beats in the whole command
 31:16  tag       returned in the completion
-33:32  stage     the stage, for per-stage commands
+33:32  stage     the stage of PROFILE, DEFAULT, WC_BURST, WC_DELETE,
+                 WC_SEGSWAP, EX_INSERT and EX_DELETE, ignored by every
+                 other command
 63:34  reserved  ignored
 =====  ========  ====================================================
 
@@ -403,8 +497,9 @@ Status  Name         Cause
 
 The checks run in that order, and the first failure is reported. The block
 always reads a command to its ``tlast``. A command with an error changes no
-table. A stage argument at or above the instance's stage count is BAD_ARG for
-every per-stage command.
+table. Commands take effect in command order, and counter, meter and RSS
+commands take their update slots in command order as well. A stage argument at
+or above the instance's stage count is BAD_ARG for every per-stage command.
 
 An action in a command is BAD_ARG when its jump names a stage at or below the
 command's stage or at or above the stage count, when its fate is RSS and its
@@ -458,9 +553,10 @@ DEFAULT
   Writes the shadow copy of the group's default action.
 
 LPM_WRITE, LPM_DELETE
-  BAD_ARG if the table is 12 or more, the entry is ``LPM_ENTRIES`` or more,
-  the prefix length exceeds the table's field width, or the class is 0 or does
-  not fit the table's class width.
+  BAD_ARG if the table is 12 or more or the entry is ``LPM_ENTRIES`` or more,
+  and for LPM_WRITE if the prefix length exceeds the table's field width, or
+  the class is 0 or does not fit the table's class width. Value bits above the
+  table's field width are ignored.
   LPM_WRITE gives VISIBLE if the entry is visible in either epoch, and makes it
   visible in the shadow epoch. LPM_DELETE gives MISSING if the entry is not
   visible in the shadow epoch, and makes it invisible there.
@@ -500,7 +596,8 @@ EX_INSERT
   Info bits 1:0 give the place (0 table 0, 1 table 1, 2 stash), bits 3:2 the
   way and bits 15:4 the bucket or stash entry.
 
-  The search is breadth-first and reads at most 64 buckets. It lists the
+  The search is breadth-first and reads at most 64 buckets, the key's own two
+  included. It lists the
   key's table-0 bucket, then its table-1 bucket. It takes the listed buckets in
   order, and for each full bucket it lists the bucket in the other table that
   each way's entry would move to, ways 0 to 3, unless that bucket is listed
@@ -558,7 +655,8 @@ MTR_READ
 RSS_KEY, RSS_TABLE
   Set a context's Toeplitz key, hash type (bit 0 IPv4 addresses, bit 1 IPv6
   addresses, bit 2 L4 ports, bit 3 inner headers) and indirection entries. RSS
-  state is not shadowed and is used from the update slot that writes it.
+  state is not shadowed. Headers accepted after the command's update slot,
+  placed as given in `Counters and meters`_, use the new state.
   BAD_ARG if the context is ``RSS_CONTEXTS`` or more, hash type bits 7:4 are
   set, or the first entry is not a multiple of 16.
 
@@ -588,22 +686,23 @@ that headers use outside a commit is the active epoch, and the other is the
 shadow epoch. A command changes only the shadow epoch's view, and contents
 are written only into places invisible in both epochs.
 
-A COMMIT with time T arms the switch once every earlier command has
-completed, and a header accepted before that keeps the active epoch whatever
-its timestamp. Set T far enough ahead (a few microseconds) for the ring to
-reach the commit. While it is armed, a header accepted
-with a timestamp at or after T (a timestamp equal to T included) gets the
-shadow epoch, and an earlier one the active epoch, whichever port it came
-from and whatever its slot. ``time_ns`` has reached T in the first cycle in
-which its value of the previous cycle is at or above T. Once it has, and no
-header with a timestamp before T is waiting or being captured on either port,
-the shadow epoch becomes the active one. After L more cycles no header of the old epoch
-is left. The block then copies the new active view into the shadow view in
-every table in one cycle, moves each stash entry into a free way of its
-buckets where one exists, and gives the commit's completion. The move-back
-takes the stash entries in index order, and places each in the lowest free way
-of its table-0 bucket, else of its table-1 bucket. Each packet
-therefore sees all of the old rule set or all of the new one.
+A COMMIT with time T arms the switch once every earlier command has completed,
+and a header accepted before that keeps the active epoch whatever its
+timestamp. Set T far enough ahead (a few microseconds) for the ring to reach
+the commit. While it is armed, a header accepted with a timestamp at or after
+T (a timestamp equal to T included) gets the shadow epoch, and an earlier one
+the active epoch, whichever port it came from and whatever its slot. The
+shadow epoch becomes the active one in the first cycle in which the value of
+``time_ns`` in the previous cycle is at or above T and no header with a
+timestamp before T is waiting or being captured on either port. If ``time_ns``
+falls back below T before then, the switch waits until it is at or above T
+again. After L more cycles no header of the old epoch is left. The block then
+copies the new active view into the shadow view in every table in one cycle,
+moves each stash entry into a free way of its buckets where one exists, and
+gives the commit's completion. The move-back takes the stash entries in index
+order, and places each in the lowest free way of its table-0 bucket, else of
+its table-1 bucket. Each packet therefore sees all of the old rule set or all
+of the new one.
 
 A delete frees its place only at the next commit's copy. An insert retried
 after a delete into a full table succeeds only after that commit, and the
@@ -648,8 +747,8 @@ on ``m_res``:
 
 The held update and the charge are made together, as if by a header accepted
 in a cycle *a* with *A* <= *a* <= *A* + 5, where *A* = max(*T* + 4, *r*) + 8 -
-L. A counter read whose update slot is accepted before *A* does not include
-the held update, and one accepted after *A* + 5 does. A header on the same
+L. A counter read whose update slot is before *A* does not include the held
+update, and one whose slot is after *A* + 5 does. A header on the same
 meter accepted before *A* is colored without the charge, and one accepted
 after *A* + 5 with it. In between, either can happen. A port carries one
 frame at a time, so at most one update per port is held, and it is made
@@ -676,23 +775,32 @@ nothing and takes the new time, so a backward step of the PTP clock does not
 stop the refill. A red packet is dropped when the meter is configured to drop
 red.
 
-Counter reads and clears, meter configurations and meter reads are commands
-that run in an update slot. Each is therefore ordered exactly between the
-headers accepted before and after that slot, and a charge at a frame's end is
-ordered with them by its cycle *a*. A meter configuration (MTR_CONFIG) leaves
-the headers before its slot with the old configuration and buckets, and gives
-the headers after it the new configuration with full buckets. It sets the
-meter's time to the value of ``time_ns`` in cycle *s* + L - 9, where *s* is
-the cycle of its update slot. A meter read (MTR_READ) returns the meter as the
-headers and charges before its slot left it. Its tokens are those after the
+Counter reads and clears, meter configurations and meter reads, and RSS key
+and table writes are commands that run in an update slot. Such a command takes
+the update slot that is at the counter, meter and RSS units when its request
+reaches them, L - 8 cycles after the cycle *s* of that slot. The request
+reaches them after the cycle in which the command's last beat is accepted and
+before the command's completion, so *s* lies less than L - 8 cycles before
+that acceptance and more than L - 8 cycles before the completion. Each such
+command is ordered exactly between the headers accepted before and after its
+slot, and a charge at a frame's end is ordered with them by its cycle *a*. A
+meter configuration (MTR_CONFIG) leaves the headers before its slot with the
+old configuration and buckets, and gives the headers after it the new
+configuration with full buckets. It sets the meter's time to the value of
+``time_ns`` in cycle *s* + L - 9. A meter read (MTR_READ) returns the meter as
+the headers and charges before its slot left it. Its tokens are those after the
 last charge, not refilled up to the read, and its time is the meter's time.
 
 Registers
 ---------
 
-Registers are 32 bits wide at byte offsets. Unlisted offsets read 0 and ignore
-writes. Write strobes apply per byte to RW registers. One write and one read
-may be outstanding, and AW and W may arrive in either order.
+Registers are 32 bits wide at byte offsets. Unlisted offsets, and the bits
+that a register does not list, read 0 and ignore writes. Write strobes apply
+per byte to RW registers and to IRQ_STATUS. One write and one read may be
+outstanding, and AW and W may arrive in either order. A read returns the
+registers as they are in the cycle of its AR handshake. A write takes effect
+in the cycle in which BVALID rises, two cycles after the later of its AW and W
+handshakes.
 
 ======  =============  ====  ========  ==============================================
 Offset  Name           Kind  Reset     Fields
@@ -718,9 +826,7 @@ Offset  Name           Kind  Reset     Fields
 0x10C   P0_FRAME_ERR   RO    0         headers accepted with the error flag
 0x110   P0_PARSE_ERR   RO    0         headers with a parse error
 0x120   P1_*           RO    0         as 0x100 to 0x110 for port 1
-0x140   CMD_DONE       RO    0         completions given, counted as each enters
-                                       the four-entry completion queue, so up to
-                                       four before ``m_cpl`` hands them over
+0x140   CMD_DONE       RO    0         completions given
 0x144   CMD_ERR1-7     RO    0         completions with status 1 to 7, at
                                        0x144 + 4 (status - 1), counted as CMD_DONE
 0x160   COMMITS        RO    0         commits completed
@@ -733,18 +839,32 @@ Offset  Name           Kind  Reset     Fields
 
 Statistics are 32-bit counters that wrap.
 
-===  ===============  ==============================================
-Bit  Status           Set when
-===  ===============  ==============================================
-0    P0_OVERFLOW      a port 0 header is refused
-1    P1_OVERFLOW      a port 1 header is refused
-2    CMD_ERR          an error completion is given
-3    EX_REFUSED       an insert is refused with STASH_FULL
-4    P0_FRAME_ERR     a port 0 header is accepted with the error flag
-5    P1_FRAME_ERR     a port 1 header is accepted with the error flag
-6    P0_PARSE_ERR     a port 0 header has a parse error
-7    P1_PARSE_ERR     a port 1 header has a parse error
-===  ===============  ==============================================
+===  ===============  ===============================================  ========
+Bit  Status           Set when                                         Set in
+===  ===============  ===============================================  ========
+0    P0_OVERFLOW      a port 0 header is refused                       *c* + 2
+1    P1_OVERFLOW      a port 1 header is refused                       *c* + 2
+2    CMD_ERR          an error completion is given                     *e* + 1
+3    EX_REFUSED       an insert is refused with STASH_FULL             *e* + 1
+4    P0_FRAME_ERR     a port 0 header is accepted with the error flag  *t* + 2
+5    P1_FRAME_ERR     a port 1 header is accepted with the error flag  *t* + 2
+6    P0_PARSE_ERR     a port 0 header has a parse error                *t* + 14
+7    P1_PARSE_ERR     a port 1 header has a parse error                *t* + 14
+===  ===============  ===============================================  ========
+
+A status bit reads 1 from the cycle given in the table. In the table, *c* is
+the cycle in which the refused header was complete, *t* the cycle in which the
+header was accepted, and *e* the first cycle in which the completion is in the
+four-entry completion queue. Let *v* be the first cycle in which the
+completion is valid on ``m_cpl``, and *k* the cycle in which the command's
+last beat was accepted. When ``m_cpl_tvalid`` is low in cycle *v* - 1, *e* is
+*v*. Otherwise *e* lies from *k* + 4 to *v*. Each statistic counts in the
+cycle in which its status bit is set. CMD_DONE, CMD_ERR1-7 and COMMITS count
+in *e* + 1, Pn_ACCEPTED in *t* + 2, and Pn_STARTED two cycles after the
+frame's first beat.
+
+A W1C write clears the status bits set before the cycle in which it takes
+effect. A bit set in that cycle stays set.
 
 ``d_irq`` is high while any status bit is set with its enable set.
 
@@ -762,24 +882,21 @@ place:
 * A wildcard burst writes only rules that are invisible in both epochs, so
   lookups during the burst never match a partly written rule. A cuckoo move
   keeps the flow findable on every lookup.
-* A counter read runs in one update slot and sees exactly the updates of the
-  headers accepted before it. A held update of a frame longer than the
-  window counts from the cycle *a* given in `Counters and meters`_, whose
-  bounds also say which reads may or may not include it.
+* A counter read sees exactly the updates of the headers accepted before its
+  update slot. A held update of a frame longer than the window counts from the
+  cycle *a* given in `Counters and meters`_, whose bounds also say which reads
+  may or may not include it.
 * A charge at a frame's end and a header on the same meter are applied in
   the order of their acceptance cycles, with the charge placed at *a* as
   above. A meter written by MTR_CONFIG before *a* takes the charge on its new
   buckets, with the color the packet was given under the old configuration,
   and takes none if the write disabled it.
-* A meter configuration runs in one update slot. Headers accepted before that
-  slot are colored with the old configuration and buckets, and headers
-  accepted after it with the new configuration and full buckets.
-* A meter read runs in one update slot and sees exactly the headers accepted
-  before it and the charges placed before it, as a counter read does.
 * A read with clear that runs before a held update leaves the counter with
   the held update alone once it is made.
-* A W1C write that clears a status bit in the same cycle as the hardware sets
-  it leaves the bit set.
+* While an earlier completion waits on ``m_cpl`` (``m_cpl_tvalid`` high in
+  cycle *v* - 1), a W1C write that takes effect from *k* + 6 to *v* + 1 may
+  clear CMD_ERR or EX_REFUSED or leave it set, because the bit is then set in
+  a cycle from *k* + 5 to *v* + 1 (see `Registers`_).
 * A register write is used by headers accepted 32 or more cycles after its B
   response. Headers in flight at the time of the write can see the old or the
   new value, field by field.
@@ -791,18 +908,20 @@ Reset
 -----
 
 ``rx_rst`` and ``tx_rst`` each reset one instance and never disturb the other.
-A reset clears the instance's control state: tables read empty, counters read
-0, meters are unconfigured, the epoch is 0, no commit is pending, the header
-queues are empty, the sequence numbers and statistics restart, and the
-registers take their reset values. Every RSS context has hash type 0, so a
-header with fate RSS gets hash 0 and ``rss_v`` 0 until RSS_KEY writes the
-context, and every indirection entry reads as queue 0 until RSS_TABLE writes
-it. RAM contents are never assumed, because visibility bits and written flags
-in flops guard every RAM. While in reset, ``s_cmd`` and the AXI4-Lite channels
-are not ready, the taps accept nothing and no output is valid. A transfer in the first cycle after reset is handled
-normally. An AXI4-Lite read or write whose response was not yet given when
-the reset came gets no response, so the AXI4-Lite master must be reset with
-the instance, as the command ring must restart at a command boundary.
+A reset of one cycle is enough. A reset clears the instance's control state:
+tables read empty, counters read 0, meters are unconfigured, the epoch is 0,
+segment map position *p* holds segment *p* in both epochs, no commit is
+pending, the header queues are empty, the sequence numbers and statistics
+restart, and the registers take their reset values. Every RSS context has hash
+type 0, so a header with fate RSS gets hash 0 and ``rss_v`` 0 until RSS_KEY
+writes the context, and every indirection entry reads as queue 0 until
+RSS_TABLE writes it. RAM contents are never assumed, because visibility bits
+and written flags in flops guard every RAM. While in reset, ``s_cmd`` and the
+AXI4-Lite channels are not ready, the taps accept nothing and no output is
+valid. A transfer in the first cycle after reset is handled normally. An
+AXI4-Lite read or write whose response was not yet given when the reset came
+gets no response, so the AXI4-Lite master must be reset with the instance, as
+the command ring must restart at a command boundary.
 
 Each tap keeps following ``tvalid`` and ``tlast`` during its instance's reset.
 A frame that spans the reset is ignored to its ``tlast``, and a frame that
