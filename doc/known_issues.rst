@@ -144,19 +144,23 @@ Tests and models
 * ``exact_path8`` sees the displacement search only through its outcome (the
   completion's place, the place each moved flow's delete reports, the hits
   and the stash count), not through the order in which buckets are read.
-* A write-1-to-clear of an interrupt status bit in the same cycle as the
-  hardware sets it is checked only by the registers checker in simulation,
-  because that cycle cannot be chosen from the ports.
+* No test checks the cycle in which a status bit is set. The registers
+  checker checks in simulation that a write-1-to-clear in the cycle of a set
+  leaves the bit set, and the top-level tests compare IRQ_STATUS only after
+  the events that set it.
 * A meter read under traffic is checked against every meter state that its
-  update slot allows, because the specification bounds that slot only by the
-  command's acceptance and its completion. In ``counters_meters`` about 12
-  reads per instance, and in ``length_line_rate`` 43 to 67, match one of a
-  few states. A read does not narrow the states that later headers are
-  checked against. Reads made after the traffic has drained always have one
-  allowed state.
-* The model assumes that meter writes and reads to one meter take their
-  update slots in command order. This follows from the in-order completions
-  but is not stated in the specification.
+  update slot allows, because the specification places that slot only within a
+  range, from less than L - 8 cycles before the read is accepted to more than
+  L - 8 cycles before its completion. In ``counters_meters`` about 12 reads
+  per instance, and in ``length_line_rate`` 43 to 67, match one of a few
+  states. A read does not narrow the states that later headers are checked
+  against. Reads made after the traffic has drained always have one allowed
+  state.
+* A counter read is matched against every update slot from L - 1 cycles
+  before its acceptance to its completion, which is wider than the
+  specification allows at both ends. Counter reads are matched one by one, so
+  the model does not check that the reads of one counter take their update
+  slots in command order.
 * ``keep_window`` keeps every header byte in the kept bytes of its beats and
   puts its partly kept beats and ``tkeep`` holes after the headers, because the
   reference model builds the header vector from contiguous frame bytes. A
@@ -170,10 +174,11 @@ Tests and models
   are written as constants in its checker (for example 4 on the update bus and
   L - 8 on the lookup path), counted from the units in front of it. A change
   of those units' depths leaves the bound stale without any failure.
-* ``irq`` is checked only in ``cmd_errors``. The commit completion is
-  checked against a lower bound of L cycles after the switch, and
-  ``update_commit_time`` checks that a commit whose time never comes does
-  not complete.
+* ``irq`` is checked only in ``cmd_errors``. The commit completion is checked
+  against a lower bound of L cycles after the first cycle in which the value
+  of ``time_ns`` in the previous cycle is at or above T, which can come before
+  the switch, and ``update_commit_time`` checks that a commit whose time never
+  comes does not complete.
 * ``length_true`` holds no charge at ``tlast`` any more, because with L of 64
   and 34 every long frame of the test has ended by the time its header is
   looked up. ``length_limits`` and ``length_line_rate`` read back held
@@ -239,7 +244,10 @@ Tests and models
   write take the old or the new context on its own. ``random_policy`` and
   ``update_stress`` add an order check on top (no result shows an older state
   of its context than a result before it), which holds only where the states
-  differ in the hash or the queue of the header.
+  differ in the hash or the queue of the header. The model also lets a header
+  take a write sent up to L - 1 cycles after the header was accepted, and
+  holds it to a write only once the write has completed, which is wider than
+  the update slot rule at both ends.
 * To start a frame in the cycle whose time equals a commit's time, the MAC
   model holds a frame that would still be on the tap in that cycle, so the
   port idles for up to one frame before it and then starts that frame ahead
@@ -250,6 +258,20 @@ Tests and models
   after the switch is armed. Only bursts into invisible rules use the update
   slots then, so the slots are busy for about half of the run.
 * Only ``stash_stages`` reaches every ``stash.stage`` bin.
+* No test drives these rules of the interface, which rest on the RTL and on
+  the models alone: a third IPv6 or GTP-U extension header cut by the frame
+  end or the window, GTP-U with S or PN but not E and a nonzero next
+  extension header type, GRE with a protocol type other than Ethernet, IPv4 or
+  IPv6, a step of ``time_ns`` back below T while a commit is armed, an edit
+  index without ``edit_v``, and writes to the unlisted bits of ``PORTn_CFG``,
+  GENEVE_PORT and GTPU_PORT. GRE with a sequence number is sent only in the
+  parser unit test. Whether a run sends a header with both the error flag and
+  a parse error has not been measured.
+* The reference model builds exact keys from the header vector alone, so no
+  top-level test selects a class-code byte into an exact key. Its prefix match
+  also compares value bits above the field's width, which the block ignores,
+  so a test that wrote such bits to a table that rules select would expect
+  misses that the block does not give. No test does.
 * The driver model keeps a wildcard rule in its copy of the rule set even when
   the block refuses the command that writes it, so a test that let such a
   command be refused would expect hits on a rule that was never written.
